@@ -1,0 +1,152 @@
+Design notes
+============
+
+These notes fix the units of the RTL and the signals between them. Types
+and constants come from ``skr_pkg`` (``rtl/pkg/skr_pkg.sv``). Every unit
+runs on ``i_clk`` with the synchronous active-low reset ``i_rst_n``.
+
+Units and folders
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - folder
+     - modules
+   * - ``rtl/pkg``
+     - ``skr_pkg``
+   * - ``rtl/common``
+     - ``skr_fifo``, ``skr_ram_sp``, ``skr_ram_1r1w``
+   * - ``rtl/macros``
+     - simulation models of the ASAP7 fakeram and fakeregfile macros used
+       by the RAM wrappers (never synthesized)
+   * - ``rtl/fetch``
+     - ``skr_fetch`` (stripe reads), ``skr_ring_writer``, ``skr_base_writer``,
+       ``skr_axi_wr_arb``
+   * - ``rtl/filter``
+     - ``skr_filter_bank`` and its submodules
+   * - ``rtl/detect``
+     - ``skr_detect`` (DoG rows, extremum window, snapshots),
+       ``skr_cand_queue``
+   * - ``rtl/seq``
+     - ``skr_seq`` (passes and stripes), ``skr_regs`` (APB4 register file
+       and counters), ``skr_freeze``, ``skr_cand_record``
+   * - ``rtl/top``
+     - ``skr_sift``
+
+File lists name paths relative to the list's own folder. Each unit folder
+has its own list (``rtl/fetch/fetch.f`` and so on). ``rtl/skr_sift.f`` lists
+every synthesizable source of the top in compilation order, and
+``rtl/macros/macros.f`` lists the macro models for simulation.
+
+Front pipeline and the freeze
+-----------------------------
+
+The fetcher, filter bank and detector form the front. Each stage holds
+every register while ``i_freeze`` is high and advances otherwise. A stream
+is a payload with a valid bit. On every clock in which ``i_freeze`` is low,
+the consumer takes the payload when valid is high, and the producer presents
+its next payload (or a bubble with valid low). A fetcher that has no data
+presents bubbles, so an underrun never needs the freeze.
+
+A unit that needs the front to stop raises its ``o_freeze_req`` from a flop.
+``skr_freeze`` ORs the requests into one register and fans it out through a
+second register to every stage, so a request high in clock t holds every
+stage from clock t + ``FREEZE_LAT`` (2) on, and a request that falls in
+clock t releases the stages from clock t + 2 on. A requester must therefore
+absorb two more advances after it raises the request. Writes that a frozen
+stage would make into a memory or a queue are qualified by ``!i_freeze``.
+
+Stripe command, fetcher to filter bank
+--------------------------------------
+
+The sequencer gives the fetcher one ``stripe_cmd_t`` per stripe
+(valid/ready). The fetcher reads rows -15 to H_o + 14 and columns x0 - 56 to
+x0 + w + 55 of the octave image, replicating the nearest edge pixel outside
+it, and delivers each row as (w + 112) / 2 ``pix_pair_t`` in column order.
+``sol``/``eol`` mark the first and last pair of a row, ``sos``/``eos`` the
+first and last pair of a stripe, ``row`` and ``col`` the octave position of
+lane 0, and ``x0``/``xe`` the interior [x0, xe) of the stripe. Stripes of a
+pass follow each other with no gap in the stream.
+
+``skr_fetch`` ports besides clock and reset: ``i_cmd_valid``,
+``o_cmd_ready``, ``i_cmd``; ``i_stop`` (issue no new read);
+``o_idle`` (no command in progress, no read outstanding, buffer empty);
+``o_rd_error`` (pulse for an R beat with an error response or a wrong ID);
+the AR and R signals (``o_axi_arvalid``, ``i_axi_arready``,
+``o_axi_araddr``, ``o_axi_arlen``, ``i_axi_rvalid``, ``o_axi_rready``,
+``i_axi_rid``, ``i_axi_rdata``, ``i_axi_rresp``, ``i_axi_rlast``);
+``i_freeze``, ``o_pix_valid``, ``o_pix``. The constant AR fields are driven
+at the top.
+
+Filter bank to detector
+-----------------------
+
+``skr_filter_bank`` takes ``i_freeze``, ``i_kernels`` (the bank of the
+running pass, static during a pass), ``i_pix_valid`` and ``i_pix``, and
+gives ``o_g_valid``, ``o_g`` (``gauss_pair_t``) and ``o_idle`` (no valid
+sample in its pipeline). It emits rows 0 to H_o - 1, each as the pairs of
+columns x0 - 40 to xe + 39 (lane 0 at an even column), carrying the
+markers and the interior of the stripe. Output row y leaves when input row
+y + 15 arrives.
+
+``skr_detect`` takes ``i_freeze``, ``i_frame_w`` and ``i_frame_h`` (the
+octave size, static during a pass), ``i_octave``, ``i_contrast``,
+``i_g_valid`` and ``i_g``. It gives ``o_freeze_req``, ``o_cand_pulse`` (one
+clock per detected candidate), ``o_idle``, and the candidate queue head
+``o_cand_valid``, ``o_cand`` (``cand_t``) with ``i_cand_ready``. The
+candidate queue holds 64 snapshots in SRAM and raises the freeze while
+fewer than 8 entries are free. Candidates enter it in the order of the
+algorithm specification.
+
+Records and the ring writer
+---------------------------
+
+A producer hands the ring writer a whole ``record_t`` (header and
+descriptor) with ``i_rec_valid`` and ``o_rec_ready``. ``skr_ring_writer``
+also takes the working ring base and size, ``i_ring_clear`` (a pulse that
+clears its issued and visible indices when a frame begins with a new ring),
+the live ``i_rd_index``, ``i_stop`` and ``i_stop_rewind`` (a pulse at the
+end of a stopped frame that sets the issued index back to the visible one).
+It gives ``o_wr_index`` (visible), ``o_issued_index``, ``o_idle`` (every
+issued write has its response), the event pulses ``o_job`` (a record
+taken), ``o_visible`` (the visible index advanced), ``o_drop_full``,
+``o_wr_error``, and ``o_drop_error_count`` with ``o_drop_error_valid`` for
+the records lost at a rewind. The parameter ``DESC_EN`` selects 144-byte or
+16-byte records.
+
+``skr_axi_wr_arb`` merges the bursts of the base writer and the ring writer
+onto AW and W with one AWID. It keeps the owner of every issued burst in a
+FIFO and routes each B response to it, so B responses return in issue
+order. A burst's W beats follow its AW.
+
+In the present build ``skr_cand_record`` turns each candidate at the queue
+head into a candidate record as the interface specification describes.
+
+Sequencer and registers
+-----------------------
+
+``skr_regs`` decodes APB4, holds the staged and live registers and the
+counters, and captures the staged set into ``frame_cfg_t`` on the sequencer's
+``begin`` pulse. ``skr_seq`` owns the pending start, the ring rule, the
+configuration checks, the passes and the stripes, the stop path and the
+end of frame. A pass ends when the fetcher, filter bank, detector, candidate
+queue, record path, base writer and ring writer are all idle.
+
+RAM wrappers
+------------
+
+``skr_ram_sp #(DEPTH, WIDTH)`` is one-port: ``i_en``, ``i_we``, ``i_addr``,
+``i_wdata``, ``o_rdata``. ``skr_ram_1r1w #(DEPTH, WIDTH)`` has ``i_rd_en``,
+``i_rd_addr``, ``o_rd_data``, ``i_wr_en``, ``i_wr_addr``, ``i_wr_data``.
+Read data appears in the clock after the read and holds until the next one.
+A read and a write of one address in one clock are not allowed (an
+assertion checks it). Contents are not reset. An array of more than 4,096
+bits maps to ASAP7 macros (one-port fakeram for ``skr_ram_sp``, 1R1W
+fakeregfile for ``skr_ram_1r1w``), tiled in depth and width. Smaller arrays
+are flops.
+
+``skr_fifo #(DEPTH, WIDTH)`` is a first-word-fall-through FIFO with
+``i_push``, ``i_data``, ``o_full``, ``i_pop``, ``o_data``, ``o_empty`` and
+``o_count``. Pushing when full and popping when empty are assertion
+failures.

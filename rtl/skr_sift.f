@@ -1,0 +1,1 @@
+pkg/skr_pkg.sv
