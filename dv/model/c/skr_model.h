@@ -23,6 +23,8 @@ int skr_mem_load_pgm(const char *path, int64_t addr, int pitch, int fmt10);
 /* Register image: the model sees the same APB writes as the engine. */
 void skr_model_reset(void);
 void skr_model_reg_write(int offset, int value);
+/* 1 makes every detector candidate a candidate record, as the present build does */
+void skr_model_set_candidate_records(int enable);
 /* Runs one frame from the staged registers and the shared memory.
    Returns the configuration check code (0 when the frame runs). */
 int skr_model_run(int desc_en, int budget_en);
