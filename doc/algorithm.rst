@@ -19,8 +19,8 @@ The base B_o of octave o is an image of 16-bit unsigned samples.
 
 - Octave 0, 8-bit input: B_0(x, y) = p(x, y) << 8.
 - Octave 0, 10-bit input: B_0(x, y) = (p(x, y) & 0x3FF) << 6.
-- Octave o > 0: B_o(x, y) = G_{o-1,2}(2x, 2y), the scale-2 image of the
-  previous octave at even positions.
+- Octave o > 0: B_o(x, y) = G_{o-1,3}(2x, 2y), the scale-3 image of the
+  previous octave (twice the blur of its scale 0) at even positions.
 
 Outside the octave the base is extended by edge replication:
 B_o(x, y) = B_o(clamp(x, 0, W_o - 1), clamp(y, 0, H_o - 1)).

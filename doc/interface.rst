@@ -522,8 +522,7 @@ Octave base buffers
 
 The base of octave o (1 to 3) is (width >> o) by (height >> o) pixels of 16
 bits, little-endian. Pixel (x, y) is at ``BASEo_ADDR`` + y ``BASEo_PITCH``
-+ 2x. It equals the scale-2 image of octave o - 1 (the third interval, G3)
-at (2x, 2y). The engine writes only the pixel bytes of each row, with
++ 2x. It equals the scale-3 image (G3) of octave o - 1 at (2x, 2y). The engine writes only the pixel bytes of each row, with
 ``WSTRB`` masking the rest of a beat, and reads the buffer in the next pass.
 
 Records
