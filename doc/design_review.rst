@@ -1,0 +1,169 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in
+it. They worked concrete cases through it step by step, recomputed its
+budgets and reported only faults they could show. A second reading of the
+plan against the requirements added cases 13 to 17. Each row gives the
+failing case, its severity, the fix now in the specification (or the reason
+for none) and the test or run that covers it. A cover entry marked
+"planned" names a test of the test plan whose unit is not in the build yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - 1920x1080 with four octaves gives octave 3 at 240x135. The window
+       memory stores 2x2 quads, so row 134 waits for a row 135 that never
+       comes and the frame hangs, or reads a stale slot.
+     - serious
+     - The last row of an odd-height stripe is stored with the missing quad
+       row copied from it, which matches the clamp rule. Every stripe's
+       first stored row has an even counter value.
+     - planned: ``odd_last_octave``
+   * - 2
+     - 4K octave 2 with w_s = 512. With the stored-row counter running on
+       across stripes, 44 rows can cover two tile rows of one stripe and one
+       of the next, 736 queued keypoints against 512 entries.
+     - serious
+     - Tiles are 64 x 32, the tile cap is 16, and each stripe's first row
+       takes the next multiple of 32 on the counter. 44 counter values then
+       touch at most three tile rows, 384 entries. An assertion checks the
+       bound.
+     - planned: ``dense_turnaround`` and the queue-bound assertion
+   * - 3
+     - Budget N = 4 with 32 keypoints per tile. Orientation and descriptor
+       work on keypoints that are later discarded cost about 387 clocks
+       per written record.
+     - serious
+     - The budget selects keypoints before orientation. A keypoint waits at
+       the head of the queue until its tile is complete, which the 32-row
+       tile allows inside the 80-row window.
+     - planned: ``budget`` against the model, clocks per record on a
+       budget-bound scene
+   * - 4
+     - A 128x64 frame with A at (100, 10) and B at (20, 40). w_s = 64
+       writes B then A, w_s = 128 writes A then B, so with one free ring
+       slot the two widths keep different records.
+     - serious
+     - Records are in raster order within a stripe and stripes go left to
+       right. The set of records, and their order within each stripe, is
+       the same for every legal width. A ring overflow depends on the
+       host's timing in any case. The interface specification states the
+       order.
+     - ``stripe_widths`` (record sets and in-stripe order over stripe
+       widths, candidate records)
+   * - 5
+     - After smoothing h[8] = h[9] = maximum. No bin is a strict maximum,
+       so the keypoint is neither written nor counted. An all-equal
+       histogram does the same.
+     - serious
+     - A peak is h[k] > h[k-1], h[k] >= h[k+1] and at least 0.8 of the
+       maximum, so a plateau gives one peak at its first bin and the
+       parabola gives its midpoint. No peak at all is a counted drop.
+     - planned: orientation unit test with plateau and flat histograms,
+       counter identity check
+   * - 6
+     - Every read took a 4 x 4 quad block from all 16 banks while a row
+       pair needs 222 write clocks in 4 banks, so reads got 64% of clocks
+       and a keypoint took about 202 clocks.
+     - serious
+     - Quads map to bank (qx + 4 qy) mod 16. Reads enable only the banks
+       their footprint needs, and writes wait in per-bank queues for banks
+       the read leaves idle.
+     - planned: ``perf_keypoint``
+   * - 7
+     - A ring of 1,024 ends a frame at index 900, then a ring of 256 is
+       staged and started. Every record lands outside the new ring.
+     - serious
+     - Indices are cleared when the ring changes at frame start. A read
+       index write at or above the size is ignored and flagged.
+     - ``registers`` (read index range) and the testbench assertion on
+       every record address; planned: ``ring_shrink``
+   * - 8
+     - Abort between the two bursts of a record split at 4 KB leaves the
+       visible index stuck. SLVERR on record 28 and OKAY on 29 could let
+       the host read a failed record.
+     - serious
+     - A record's bursts are atomic. At the end of a stopped frame the
+       issued index returns to the visible index and later records are
+       counted as error drops.
+     - planned: ``abort_mid_record``, ``write_error_mid_record``
+   * - 9
+     - A relocated centre with H = 0 passed a strict ``<`` singularity test
+       and reached the reciprocal with a zero input.
+     - minor
+     - The test is ``<=``, and the reciprocal's output for zero is defined
+       and never used.
+     - planned: refiner unit test with a zero Hessian
+   * - 10
+     - A DoG row 0, +100, -100, 0 gives a maximum and a minimum in one
+       clock. A freeze raised then arrives too late while several snapshots
+       leave the window, so candidates are lost depending on timing.
+     - serious
+     - Extremum flags are computed ahead of capture, so the freeze lands
+       before the clock with several candidates reaches capture, which
+       writes one snapshot per clock.
+     - ``multi_candidate`` (top level, against the model)
+   * - 11
+     - 13,852,800 / 1.97 + 8,000 x 140 = 8,151,878 clocks exceeds 85% of a
+       60 fps frame (8,145,833).
+     - serious
+     - The orientation lattice is 11 x 11 (36 read clocks). The design aims
+       at 1.98 pixels per clock and 125 clocks per keypoint, 7,996,364
+       clocks.
+     - ``make perf`` (front figure); planned: keypoint figure
+   * - 12
+     - The even-row staging buffer of the window memory (28 Kbit) was
+       missing from the memory budget.
+     - minor
+     - Added to the memory table.
+     - none needed
+   * - 13
+     - Budget N = 8 and 30 accepted keypoints in one tile, the 14 strongest
+       after the first 16. A tile cap applied before the selector drops
+       exactly the strongest ones.
+     - serious
+     - With the budget on, every accepted keypoint of the tile competes and
+       the tile cap does not apply. It bounds the queue only with the
+       budget off.
+     - planned: ``budget_strong_late`` against the model
+   * - 14
+     - A held start with a new ring clears both indices as soon as the
+       running frame ends, before the host has read that frame's final
+       write index.
+     - serious
+     - A pending start whose ring differs from the current ring waits with
+       ``DRAIN_WAIT`` until the read index equals the write index, and only
+       then begins and clears both.
+     - planned: ``ring_switch_held``
+   * - 15
+     - A nearest-bin orientation vote turns a one-LSB difference into a
+       16-degree error when the heaviest gradients lie midway between two
+       bins.
+     - serious
+     - Each gradient's weight is divided linearly between its two nearest
+       bins in the RTL and both models.
+     - planned: orientation unit test with gradients on a bin boundary
+   * - 16
+     - The plan did not say whether an abort or an AXI error cancels a held
+       start, so a driver freeing its buffers after an abort could see the
+       held frame write into them.
+     - serious
+     - A stop cancels a pending start and sets ``HELD_CANCELLED``. The
+       engine is idle, with nothing pending, when ``DONE`` is raised.
+     - planned: ``abort_with_held``
+   * - 17
+     - A shrunken ring (8,192 to 4,096 records with a write index of
+       5,000) met both the clear-on-change rule and the index range check,
+       and the range check refused the start forever.
+     - serious
+     - A changed ring begins from indices of 0, and the index range check
+       applies only when the ring is unchanged.
+     - planned: ``ring_shrink``
