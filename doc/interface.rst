@@ -581,8 +581,8 @@ Candidate records
 
 In the present build the refiner, orientation and descriptor units are not
 yet in the path, and every detector candidate is written as a record with
-``CANDIDATE`` set. Its ``x`` and ``y`` are the integer candidate position,
-``level`` is the detection level, ``response`` is the DoG value at the
+``CANDIDATE`` set. Its ``x`` and ``y`` are the integer candidate position
+in octave-0 pixels, ``octave`` and ``level`` are those of the detection, ``response`` is the DoG value at the
 centre shifted left by 6, ``MINIMUM`` is set for a negative value, and every
 other field and every descriptor byte is 0. ``CNT_RECORD_JOBS`` then equals
 ``CNT_CANDIDATES`` and the other keypoint counters stay 0.
