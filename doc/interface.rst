@@ -427,8 +427,9 @@ the engine is idle and the ring rule below allows it. When a frame begins,
 the staged registers are copied to the working copy and checked. A failed
 check refuses the start: ``ERR_INFO.CFG`` and ``INT_STATUS.ERROR`` are set,
 ``STATUS.CFG_CODE`` names the first failed check in the order of the table,
-no AXI request is issued, no counter changes and ``DONE`` is not raised. A
-passed check clears the counters, sets ``BUSY`` and runs the passes.
+no AXI request is issued, no counter, working register, ring or index
+changes and ``DONE`` is not raised. A passed check clears the counters,
+sets ``BUSY`` and runs the passes.
 
 .. list-table::
    :header-rows: 1
@@ -458,6 +459,7 @@ passed check clears the counters, sets ``BUSY`` and runs the passes.
    * - 10
      - when the ring base and size equal those of the current ring, both
        indices are below the ring size
+       (a guard, since the index rules keep them there)
    * - 11
      - every kernel of bank 0 sums to 65,536 (c0 + 2 (c1 + ... + c15))
    * - 12
@@ -582,10 +584,12 @@ Candidate records
 In the present build the refiner, orientation and descriptor units are not
 yet in the path, and every detector candidate is written as a record with
 ``CANDIDATE`` set. Its ``x`` and ``y`` are the integer candidate position
-in octave-0 pixels, ``octave`` and ``level`` are those of the detection, ``response`` is the DoG value at the
-centre shifted left by 6, ``MINIMUM`` is set for a negative value, and every
-other field and every descriptor byte is 0. ``CNT_RECORD_JOBS`` then equals
-``CNT_CANDIDATES`` and the other keypoint counters stay 0.
+in octave-0 pixels, ``octave`` and ``level`` are those of the detection,
+``response`` is the DoG value at the centre shifted left by 6, ``MINIMUM``
+is set for a negative value and ``NO_DESC`` as in every record of the
+build. Every other field and every descriptor byte is 0.
+``CNT_RECORD_JOBS`` then equals ``CNT_CANDIDATES``, the other keypoint
+counters stay 0, and the first two counter identities do not hold.
 
 Ring
 ~~~~

@@ -37,10 +37,30 @@ int skr_model_record_stripe(int index);
 int skr_model_record_octave(int index);
 /* Counter register value at its APB offset, for a ring that never fills */
 int skr_model_counter(int offset);
+/* 1 for a counter that the model predicts, 0 for the clock counters */
+int skr_model_counter_known(int offset);
 /* Scale image sample G_s of octave o at (x, y), in-frame positions */
 int skr_model_gauss(int octave, int scale, int x, int y);
 /* Expected octave base pixel written for octave o (1..3) */
 int skr_model_base(int octave, int x, int y);
+
+/* UNIT ENTRY POINTS */
+/* Refiner on one snapshot box[l][r][c] (125 values, index 25 l + 5 r + c) of a
+   candidate at (x, y, level) in octave o. Returns 0 accepted, 1 contrast,
+   2 edge, 3 singular or 4 unstable. fields: x and y (Q12.12), scale (Q3.13),
+   response (Q18.6), final level, relocated, offsets x, y, s (Q.20). */
+int skr_model_refine(const int *box, int x, int y, int level, int octave, int contrast,
+                     int edge_ratio, int *fields);
+/* Orientation and descriptor of a keypoint on the scale images of the last run.
+   Offsets in Q.20. Orientation returns the number of peaks (at most 36), or -1. */
+int skr_model_orientation(int octave, int xf, int yf, int kf, int ox, int oy, int os, int *angles);
+int skr_model_descriptor(int octave, int xf, int yf, int kf, int ox, int oy, int os, int angle,
+                         unsigned char *bytes);
+/* Shared arithmetic units */
+void skr_model_recip(int64_t a, int *y, int *p);
+void skr_model_rsqrt(int64_t a, int *y, int *q);
+void skr_model_cordic_vector(int du, int dv, int *magnitude, int *angle);
+void skr_model_cordic_rotate(int angle, int *cs, int *sn);
 
 #ifdef __cplusplus
 }
