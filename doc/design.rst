@@ -99,6 +99,14 @@ candidate queue holds 64 snapshots in SRAM and raises the freeze while
 fewer than 8 entries are free. Candidates enter it in the order of the
 algorithm specification.
 
+The extremum flags of a column pair are known three shifts before the pair
+reaches capture, which is FREEZE_LAT + 1. The detector raises the freeze
+when two or more candidates could sit at capture by the time it lands.
+Capture and the queue keep running while the front is frozen, and write
+one snapshot per clock from the window, which holds still. At most four
+candidates can share a pair, because extrema of one kind exclude each other
+in neighbouring lanes and levels, but capture takes six.
+
 Records and the ring writer
 ---------------------------
 

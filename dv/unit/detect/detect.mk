@@ -1,0 +1,54 @@
+# DETECTOR UNIT TEST
+ifndef sim_run
+include tools/sim.mk
+endif
+
+DETECT_UNIT_DIR := dv/unit/detect
+DETECT_BUILD ?= $(or $(BUILD),build)/unit/detect
+DETECT_CASES ?= 1 2 3
+DETECT_SEED ?= 1
+DETECT_PY ?= python3
+DETECT_VERILATOR ?= verilator
+DETECT_LIST := $(DETECT_UNIT_DIR)/tb_detect.f
+DETECT_DEPS := $(DETECT_LIST) $(DETECT_UNIT_DIR)/tb_detect.sv rtl/pkg/skr_pkg.sv \
+	$(wildcard rtl/detect/*.sv rtl/common/*.sv)
+DETECT_CASE_FILES := $(foreach case,$(DETECT_CASES),$(DETECT_BUILD)/case$(case)/passes.txt)
+
+.PHONY: test-detect test-detect-sim test-detect-verilator formal-detect
+
+test-detect: test-detect-sim test-detect-verilator formal-detect
+
+# Case N is the NumPy model's stream and candidate list for seed N.
+$(DETECT_BUILD)/case%/passes.txt: $(DETECT_UNIT_DIR)/detect_model.py
+	$(DETECT_PY) $(DETECT_UNIT_DIR)/detect_model.py --seed $* --out $(DETECT_BUILD)/case$*
+
+test-detect-sim: $(DETECT_CASE_FILES)
+	@mkdir -p $(DETECT_BUILD)/sim
+	@for case in $(DETECT_CASES); do \
+	  log=$(DETECT_BUILD)/sim/case$$case.log; \
+	  $(call sim_run,$(DETECT_LIST),,tb_detect,$(DETECT_SEED),+case=$(DETECT_BUILD)/case$$case +seed=$(DETECT_SEED),$$log) \
+	    && grep -q "tb_detect: PASS" $$log || { tail -20 $$log; exit 1; }; \
+	done
+	@echo "test-detect-sim: passed"
+
+$(DETECT_BUILD)/verilator/tb_detect: $(DETECT_DEPS)
+	@mkdir -p $(DETECT_BUILD)/verilator
+	$(DETECT_VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 \
+	  --top-module tb_detect --Mdir $(DETECT_BUILD)/verilator -o tb_detect -F $(DETECT_LIST) \
+	  > $(DETECT_BUILD)/verilator_build.log 2>&1 || (tail -20 $(DETECT_BUILD)/verilator_build.log; exit 1)
+
+test-detect-verilator: $(DETECT_BUILD)/verilator/tb_detect $(DETECT_CASE_FILES)
+	@for case in $(DETECT_CASES); do \
+	  log=$(DETECT_BUILD)/verilator/case$$case.log; \
+	  $< +case=$(DETECT_BUILD)/case$$case +seed=$(DETECT_SEED) > $$log 2>&1 \
+	    && grep -q "tb_detect: PASS" $$log || { tail -20 $$log; exit 1; }; \
+	done
+	@echo "test-detect-verilator: passed"
+
+# Proves that no candidate leaves capture unwritten, whatever the flags, bubbles,
+# other freezes and queue head do.
+formal-detect:
+	@mkdir -p $(DETECT_BUILD)
+	cd $(DETECT_UNIT_DIR)/formal && sby -f -d $(abspath $(DETECT_BUILD))/formal capture_ctrl.sby \
+	  > $(abspath $(DETECT_BUILD))/formal.log 2>&1 || (tail -20 $(abspath $(DETECT_BUILD))/formal.log; exit 1)
+	@echo "formal-detect: passed"
