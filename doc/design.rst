@@ -131,6 +131,25 @@ order. A burst's W beats follow its AW.
 In the present build ``skr_cand_record`` turns each candidate at the queue
 head into a candidate record as the interface specification describes.
 
+Keypoint path
+-------------
+
+The refiner hands accepted keypoints (``keypoint_t``) to the keypoint queue
+and from there, in detection order, to the orientation unit. The
+orientation unit hands one ``ori_job_t`` per peak, in ascending bin order,
+to the descriptor unit, which builds the record. In the build without the
+descriptor the orientation job goes straight to the record formatter.
+
+The window memory serves the lattice reads of both units through one port
+per requester with valid/ready requests (``win_req_t``: the level and four
+lattice points in Q.16 octave pixels) and valid responses (``win_rsp_t``:
+four 18-bit samples L as the algorithm specification defines them, with
+the clamp to the octave applied in the window memory). The four points of
+a request are the 2x2 group (i, j), (i + 1, j), (i, j + 1), (i + 1, j + 1)
+in that order. Responses return in request order and cannot be refused, so
+a requester issues only reads it has room for. The port serves descriptor
+requests first and orientation requests second.
+
 Sequencer and registers
 -----------------------
 

@@ -267,6 +267,47 @@ package skr_pkg;
     logic        last;  // last stripe of the pass
   } stripe_cmd_t;
 
+  // KEYPOINT, REFINER TO ORIENTATION
+  localparam int unsigned OFFSET_W = 23;  // Q.20
+  typedef logic signed [OFFSET_W-1:0] offset_t;
+  typedef struct packed {
+    logic [1:0]  octave;
+    logic [1:0]  level;  // final level k_f
+    dim_t        x_det;  // detected position, for the tile
+    dim_t        y_det;
+    dim_t        x_fin;  // final integer position
+    dim_t        y_fin;
+    offset_t     offset_x;
+    offset_t     offset_y;
+    offset_t     offset_s;
+    logic [23:0] x;  // record fields
+    logic [23:0] y;
+    logic [15:0] scale;
+    logic [23:0] response;
+    logic        minimum;
+    logic        relocated;
+  } keypoint_t;
+
+  // ORIENTATION JOB, ORIENTATION TO DESCRIPTOR
+  typedef struct packed {
+    keypoint_t  kp;
+    logic [15:0] angle;
+    logic [7:0]  peak;
+  } ori_job_t;
+
+  // WINDOW READ, FOUR LATTICE POINTS A CLOCK
+  localparam int unsigned LATTICE_W = 30;  // signed Q13.16 octave pixels
+  localparam int unsigned SAMPLE_W = 18;  // Q16.2
+  localparam int unsigned WIN_POINTS = 4;
+  typedef logic signed [LATTICE_W-1:0] lattice_t;
+  typedef logic [SAMPLE_W-1:0] sample_t;
+  typedef struct packed {
+    logic [1:0] level;  // 1 to 3
+    lattice_t [WIN_POINTS-1:0] px;
+    lattice_t [WIN_POINTS-1:0] py;
+  } win_req_t;
+  typedef sample_t [WIN_POINTS-1:0] win_rsp_t;
+
   // RECORD JOB, PRODUCER TO RING WRITER
   typedef struct packed {
     desc_t    desc;
