@@ -1,0 +1,3 @@
+skr_ram_sp.sv
+skr_ram_1r1w.sv
+skr_fifo.sv
