@@ -1,0 +1,180 @@
+# SYNTHESIS TOOLS
+GATESYN ?= gatesyn
+EQCHECK ?= eqcheck
+SYN_THREADS ?= 2
+EQ_WALL_S ?= 1800
+
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# LIBRARIES
+# The slow corner is the WC corner of the layout flow, RVT cells only.
+SYN_SLOW_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Macro names come from the simulation models, which are never synthesized.
+SYN_MACROS := $(basename $(notdir $(shell grep -v '^\s*\(\#\|//\|$$\)' $(ROOT)/rtl/macros/macros.f)))
+SYN_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(SYN_MACROS)))
+SYN_MACRO_MODELS := $(addprefix $(ROOT)/rtl/macros/,$(addsuffix .sv,$(SYN_MACROS)))
+
+syn_comma := ,
+syn_space := $() $()
+
+SYN_SDC := $(ROOT)/syn/skr_sift.sdc
+SYN_DIR := $(BUILD)/syn
+
+# SHIPPED BUILDS
+# A build name carries DESC_EN and BUDGET_EN, so desc0_budget1 is the detector-only build.
+SHIPPED_BUILDS := desc1_budget1 desc0_budget1 desc1_budget0
+build_params = $(patsubst desc%,DESC_EN=%,$(word 1,$(subst _, ,$(1)))) \
+               $(patsubst budget%,BUDGET_EN=%,$(word 2,$(subst _, ,$(1))))
+
+# UNITS
+ELAB_UNITS := fetch filter detect seq
+SYN_UNITS := filter detect
+SYN_TOP_filter := skr_filter_bank
+SYN_TOP_detect := skr_detect
+SYN_COMMON_LISTS := $(ROOT)/rtl/common/common.f
+SYN_PKG := $(ROOT)/rtl/pkg/skr_pkg.sv
+
+.PHONY: elab elab-units synth synth-unit $(addprefix elab-,$(SHIPPED_BUILDS)) $(addprefix synth-,$(SYN_UNITS)) \
+        synth-top equiv-unit $(addprefix equiv-,$(SYN_UNITS)) $(addprefix elab-unit-,$(ELAB_UNITS))
+
+# ELABORATION CHECK
+# Latches, loops, undriven and multiply driven nets are refused. Macros stay
+# black boxes, and their models are read only for their ports.
+ELAB_MACRO_ARGS := $(foreach model,$(SYN_MACRO_MODELS),--ours $(model)) \
+                   $(foreach macro,$(SYN_MACROS),--blackbox $(macro))
+
+elab: $(addprefix elab-,$(SHIPPED_BUILDS))
+
+$(addprefix elab-,$(SHIPPED_BUILDS)): elab-%:
+	@mkdir -p $(BUILD)/elab
+	@$(GATESYN) lint --top skr_sift --rules chip --no-latches --portable \
+	  $(foreach param,$(call build_params,$*),-G $(param)) $(ELAB_MACRO_ARGS) \
+	  -F $(ROOT)/rtl/skr_sift.f > $(BUILD)/elab/$*.log 2>&1; \
+	  status=$$?; grep -v -e '^generated-by' -e 'BASE-00' $(BUILD)/elab/$*.log; \
+	  if [ $$status -ne 0 ]; then echo "elab $*: FAILED (exit $$status)"; exit 1; fi; \
+	  echo "elab $*: clean"
+
+# Units are checked by their own tops until the top is complete. A unit top is
+# a module that no other file of the unit names.
+elab_files = $(addprefix $(ROOT)/rtl/$(1)/,$(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*\#' -e '^[[:space:]]*//' $(ROOT)/rtl/$(1)/$(1).f 2>/dev/null))
+elab_unit_tops = for file in $(filter-out %_pkg.sv,$(call elab_files,$(1))); do \
+    module=$$(basename $$file .sv); \
+    grep -l -w $$module $(call elab_files,$(1)) | grep -q -v -x "$$file" || echo $$module; \
+  done
+
+elab-units: $(addprefix elab-unit-,$(ELAB_UNITS))
+
+$(addprefix elab-unit-,$(ELAB_UNITS)): elab-unit-%:
+	@mkdir -p $(BUILD)/elab
+	@if [ ! -s $(ROOT)/rtl/$*/$*.f ]; then echo "elab $*: FAILED, no file list rtl/$*/$*.f"; exit 1; fi
+	@status=0; for module in $$($(call elab_unit_tops,$*)); do \
+	  $(GATESYN) lint --top $$module --rules chip --no-latches --portable $(ELAB_MACRO_ARGS) \
+	    $(SYN_PKG) -F $(SYN_COMMON_LISTS) -F $(ROOT)/rtl/$*/$*.f > $(BUILD)/elab/$*.$$module.log 2>&1 \
+	    && echo "elab $*.$$module: clean" \
+	    || { grep -v -e '^generated-by' -e 'BASE-00' $(BUILD)/elab/$*.$$module.log; \
+	         echo "elab $*.$$module: FAILED"; status=1; }; \
+	done; exit $$status
+
+# SYNTHESIS
+# $(call syn_run,TOP,OUT,LISTS,SOURCES,PARAMS)
+syn_run = $(GATESYN) $(ROOT)/tools/synth.tcl top=$(1) out=$(2) sdc=$(SYN_SDC) \
+  "lists=$(3)" "sources=$(4)" "libs=$(SYN_SLOW_LIBS)" "macro_libs=$(SYN_MACRO_LIBS)" \
+  "dont_use=$(SYN_DONT_USE)" "params=$(5)" threads=$(SYN_THREADS) > $(2).log 2>&1
+
+$(addprefix synth-,$(SYN_UNITS)): synth-%:
+	@mkdir -p $(SYN_DIR)
+	@echo "synthesis of $(SYN_TOP_$*)"
+	@rm -rf $(SYN_DIR)/$*
+	@$(call syn_run,$(SYN_TOP_$*),$(SYN_DIR)/$*,$(SYN_COMMON_LISTS) $(ROOT)/rtl/$*/$*.f,$(SYN_PKG),) \
+	  || { tail -n 30 $(SYN_DIR)/$*.log; echo "synthesis of $(SYN_TOP_$*) FAILED"; exit 1; }
+	@$(call syn_note,$(SYN_DIR)/$*)
+	@grep -h 'FLOW-04[0-2]' $(SYN_DIR)/$*.log || true
+
+synth-top:
+	@mkdir -p $(SYN_DIR)
+	@echo "synthesis of skr_sift"
+	@rm -rf $(SYN_DIR)/top
+	@$(call syn_run,skr_sift,$(SYN_DIR)/top,$(ROOT)/rtl/skr_sift.f,,$(call build_params,desc1_budget1)) \
+	  || { tail -n 30 $(SYN_DIR)/top.log; echo "synthesis of skr_sift FAILED"; exit 1; }
+	@$(call syn_note,$(SYN_DIR)/top)
+	@grep -h 'FLOW-04[0-2]' $(SYN_DIR)/top.log || true
+
+# The closing note of a run gives its slack by the layout estimate, the lower of
+# that estimate and a timing of the whole. It is added to the run's summary,
+# and a note that does not parse leaves no figure, which fails the check.
+syn_note = sed -n -e 's/.*FLOW-040.* is met with \([0-9.]*\) ps.*/estimate_slack_ps \1/p' \
+  -e 's/.*FLOW-040.* is missed by \([0-9.]*\) ps.*/estimate_slack_ps -\1/p' $(1).log >> $(1)/summary.txt
+
+# $(call syn_summary,NAMES,REPORT) tabulates the runs and fails where one left
+# no figures or missed the clock.
+syn_summary = status=0; \
+  printf '%-18s %8s %7s %12s %12s %12s\n' top cells macros estimate_ps checks_ps tns_ps > $(2); \
+  for name in $(1); do \
+    summary=$(SYN_DIR)/$$name/summary.txt; \
+    if [ ! -s $$summary ]; then echo "$$name: no summary" >> $(2); status=1; continue; fi; \
+    awk '{ value[$$1] = $$2 } END { \
+      if (!("estimate_slack_ps" in value) || !("worst_slack_ps" in value) || value["worst_slack_ps"] > 1e29) { \
+        printf "%-18s no timed path or no slack figure\n", value["top"]; exit 1 } \
+      printf "%-18s %8d %7d %12.1f %12.1f %12.1f\n", value["top"], value["cells"], value["macros"], \
+        value["estimate_slack_ps"], value["worst_slack_ps"], value["total_negative_slack_ps"]; \
+      exit (value["estimate_slack_ps"] < 0) }' $$summary >> $(2) || status=1; \
+  done; \
+  for name in $(1); do \
+    echo >> $(2); echo "closing notes of $$name" >> $(2); \
+    grep -h -E '^Note: \[FLOW-04[026]\]' $(SYN_DIR)/$$name.log | cut -c1-400 >> $(2); \
+    echo "worst endpoints of $$name by the checks" >> $(2); \
+    grep -A1 '^Endpoint' $(SYN_DIR)/$$name/paths.rpt | grep -v '^--' | head -n 10 >> $(2); \
+    echo "latest paths of $$name by the estimate" >> $(2); \
+    grep '^Path from' $(SYN_DIR)/$$name/estimate.rpt | head -n 6 >> $(2); \
+  done; \
+  cat $(2); \
+  if [ $$status -ne 0 ]; then echo "synthesis check FAILED: a run is missing or misses the clock"; fi; \
+  exit $$status
+
+synth-unit: $(addprefix synth-,$(SYN_UNITS))
+	@$(call syn_summary,$(SYN_UNITS),$(SYN_DIR)/units.txt)
+
+synth: synth-top
+	@$(call syn_summary,top,$(SYN_DIR)/top.txt)
+
+# EQUIVALENCE
+# The netlist of the last synthesis run is proved against a word-level
+# reference of its RTL, so run synth-unit first. Where the reference holds an
+# x (a read past the end of an array, for example), any value of the netlist
+# is accepted there.
+$(addprefix equiv-,$(SYN_UNITS)): equiv-%:
+	@if [ ! -s $(SYN_DIR)/$*/$(SYN_TOP_$*).v ]; then echo "equivalence of $(SYN_TOP_$*): FAILED, no netlist"; exit 1; fi
+	@rm -rf $(SYN_DIR)/eq_$* && mkdir -p $(SYN_DIR)/eq_$*/in
+	@cp $(SYN_DIR)/$*/$(SYN_TOP_$*).v $(SYN_DIR)/eq_$*/in/net.v
+	@cp -r $(SYN_DIR)/$*/stages $(SYN_DIR)/eq_$*/in/stages
+	@$(GATESYN) ref --top $(SYN_TOP_$*) --ignore-assertions \
+	  $(foreach macro,$(SYN_MACROS),--blackbox $(macro)) \
+	  --findings $(SYN_DIR)/eq_$*/in/findings.txt -o $(SYN_DIR)/eq_$*/in/ref.v \
+	  $(SYN_MACRO_MODELS) -f $(SYN_DIR)/$*/sources.f \
+	  > $(SYN_DIR)/eq_$*/ref.log 2>&1 || { cat $(SYN_DIR)/eq_$*/ref.log; exit 1; }
+	@printf '%s\n' \
+	  "input_paths:" \
+	  "  - ['in/ref.v']" \
+	  "  - ['in/net.v']" \
+	  "verilog_design1_top: '$(SYN_TOP_$*)'" \
+	  "verilog_design2_top: '$(SYN_TOP_$*)'" \
+	  "liberty_files: [$(subst $(syn_space),$(syn_comma) ,$(strip $(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)))]" \
+	  "mode: replace" \
+	  "golden_x: $$(if grep -q -E '^(x|undriven|full_case|parallel_case) ' $(SYN_DIR)/eq_$*/in/findings.txt; then echo dont_care; else echo free; fi)" \
+	  "coarse_cells: true" \
+	  "clock: ['i_clk']" \
+	  "hints: ['in/stages']" \
+	  "budget_wall_s: $(EQ_WALL_S)" \
+	  "report_json: 'report.json'" > $(SYN_DIR)/eq_$*/job.yaml
+	@cd $(SYN_DIR)/eq_$* && $(EQCHECK) --config job.yaml > eq.log 2>&1; status=$$?; \
+	  tail -n 5 eq.log; \
+	  if [ $$status -ne 0 ]; then echo "equivalence of $(SYN_TOP_$*): FAILED (exit $$status)"; exit 1; fi; \
+	  echo "equivalence of $(SYN_TOP_$*): proved"
+
+equiv-unit: $(addprefix equiv-,$(SYN_UNITS))
