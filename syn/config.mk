@@ -1,0 +1,51 @@
+SKR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# DESIGN
+# SKR_UNIT picks the block: top (skr_sift) or one unit folder under rtl/.
+# SKR_TOP can name another module of that unit as the block.
+SKR_UNIT ?= top
+SKR_TOP_top := skr_sift
+SKR_TOP_filter := skr_filter_bank
+SKR_TOP_detect := skr_detect
+SKR_TOP_fetch := skr_fetch
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(or $(SKR_TOP),$(SKR_TOP_$(SKR_UNIT)))
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+# File lists name paths relative to their own folder.
+skr_list = $(addprefix $(dir $(1)),$(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*\#' -e '^[[:space:]]*//' $(1)))
+ifeq ($(SKR_UNIT),top)
+export VERILOG_FILES = $(call skr_list,$(SKR_ROOT)/rtl/skr_sift.f)
+else
+export VERILOG_FILES = $(SKR_ROOT)/rtl/pkg/skr_pkg.sv \
+                       $(call skr_list,$(SKR_ROOT)/rtl/common/common.f) \
+                       $(call skr_list,$(SKR_ROOT)/rtl/$(SKR_UNIT)/$(SKR_UNIT).f)
+endif
+export SYNTH_HDL_FRONTEND = slang
+export SDC_FILE = $(SKR_ROOT)/syn/skr_sift.sdc
+
+# MACROS
+# Every macro with a simulation model is offered to the flow; unused ones are ignored.
+SKR_MACROS := $(basename $(notdir $(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*\#' $(SKR_ROOT)/rtl/macros/macros.f)))
+export ADDITIONAL_LEFS = $(foreach macro,$(SKR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SKR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY ?= 0.55
+
+# TIMING REPAIR
+export SETUP_SLACK_MARGIN ?= 0
+export HOLD_SLACK_MARGIN ?= 10
+export TNS_END_PERCENT ?= 100
