@@ -1,0 +1,23 @@
+# MUTANTS
+MUTANT_TABLE := $(ROOT)/dv/mutants/mutants.tsv
+MUTANT_WAIVERS := $(ROOT)/dv/mutants/waivers.tsv
+MUTANT_DIR := $(BUILD)/mutants
+MUTANT_TIMEOUT ?= 900
+
+# Rows of a unit join the run once that unit's own tests pass. MUTANT_IDS
+# picks single rows. A waiver is a line of waivers.tsv with the row's id, a tab
+# and the reason, and at most two are allowed.
+MUTANT_UNITS ?=
+MUTANT_IDS ?=
+
+.PHONY: mutants mutants-draw
+
+mutants:
+	python3 -B $(ROOT)/dv/mutants/run.py --root $(ROOT) --table $(MUTANT_TABLE) \
+	  --waivers $(MUTANT_WAIVERS) --build $(MUTANT_DIR) --timeout $(MUTANT_TIMEOUT) \
+	  --units "$(MUTANT_UNITS)" --ids "$(MUTANT_IDS)"
+
+# Draws only the rows that the table lacks, so an existing row never changes.
+mutants-draw:
+	python3 -B $(ROOT)/dv/mutants/draw.py --root $(ROOT) --table $(MUTANT_TABLE) \
+	  --units "$(DRAW_UNITS)" $(if $(DRAW_SEED),--seed $(DRAW_SEED))
