@@ -1,0 +1,545 @@
+// Sikar-SIFT top: SIFT keypoint engine with an AXI4 manager and APB4 registers.
+module skr_sift
+  import skr_pkg::*;
+#(
+    parameter bit DESC_EN   = 1'b1,
+    parameter bit BUDGET_EN = 1'b1
+) (
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    // APB4
+    input  logic                   i_psel,
+    input  logic                   i_penable,
+    input  logic                   i_pwrite,
+    input  logic  [APB_ADDR_W-1:0] i_paddr,
+    input  logic  [          31:0] i_pwdata,
+    input  logic  [           3:0] i_pstrb,
+    input  logic  [           2:0] i_pprot,
+    output logic  [          31:0] o_prdata,
+    output logic                   o_pready,
+    output logic                   o_pslverr,
+    // AXI4 read address
+    output logic                   o_axi_arvalid,
+    input  logic                   i_axi_arready,
+    output logic  [  AXI_ID_W-1:0] o_axi_arid,
+    output addr_t                  o_axi_araddr,
+    output logic  [ AXI_LEN_W-1:0] o_axi_arlen,
+    output logic  [           2:0] o_axi_arsize,
+    output logic  [           1:0] o_axi_arburst,
+    output logic                   o_axi_arlock,
+    output logic  [           3:0] o_axi_arcache,
+    output logic  [           2:0] o_axi_arprot,
+    output logic  [           3:0] o_axi_arqos,
+    // AXI4 read data
+    input  logic                   i_axi_rvalid,
+    output logic                   o_axi_rready,
+    input  logic  [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic  [AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic  [           1:0] i_axi_rresp,
+    input  logic                   i_axi_rlast,
+    // AXI4 write address
+    output logic                   o_axi_awvalid,
+    input  logic                   i_axi_awready,
+    output logic  [  AXI_ID_W-1:0] o_axi_awid,
+    output addr_t                  o_axi_awaddr,
+    output logic  [ AXI_LEN_W-1:0] o_axi_awlen,
+    output logic  [           2:0] o_axi_awsize,
+    output logic  [           1:0] o_axi_awburst,
+    output logic                   o_axi_awlock,
+    output logic  [           3:0] o_axi_awcache,
+    output logic  [           2:0] o_axi_awprot,
+    output logic  [           3:0] o_axi_awqos,
+    // AXI4 write data
+    output logic                   o_axi_wvalid,
+    input  logic                   i_axi_wready,
+    output logic  [AXI_DATA_W-1:0] o_axi_wdata,
+    output logic  [AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                   o_axi_wlast,
+    // AXI4 write response
+    input  logic                   i_axi_bvalid,
+    output logic                   o_axi_bready,
+    input  logic  [  AXI_ID_W-1:0] i_axi_bid,
+    input  logic  [           1:0] i_axi_bresp,
+    // Interrupt
+    output logic                   o_irq
+);
+
+  localparam logic [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
+  localparam int unsigned FREEZE_REQ_DETECT = 0;
+  localparam int unsigned FREEZE_REQ_BASE = 1;
+  localparam int unsigned NUM_FREEZE_REQ = 2;
+  localparam int unsigned FREEZE_FETCH = 0;
+  localparam int unsigned FREEZE_FILTER = 1;
+  localparam int unsigned FREEZE_DETECT = 2;
+  localparam int unsigned FREEZE_BASE = 3;
+  localparam int unsigned NUM_FREEZE = 4;
+
+  // Counter slots follow the register map.
+  function automatic int unsigned counter_slot(input logic [APB_ADDR_W-1:0] addr);
+    return (int'(addr) - int'(REG_CNT_CANDIDATES)) >> 2;
+  endfunction
+
+  logic unused_prot;
+
+  assign unused_prot = ^i_pprot;
+
+  // REGISTERS
+  logic                                  start;
+  logic                                  abort;
+  frame_cfg_t                            staged;
+  logic                                  staged_format_ok;
+  logic         [   NUM_BANKS-1:0]       staged_kernels_ok;
+  logic                                  frame_begin;
+  logic                                  ring_clear;
+  logic                                  refuse;
+  cfg_code_e                             cfg_code;
+  logic                                  busy;
+  logic                                  held;
+  logic                                  drain_wait;
+  logic                                  done;
+  logic         [     NUM_ERR-1:0]       err_set;
+  frame_cfg_t                            cfg;
+  kernel_bank_t [   NUM_BANKS-1:0]       kernels;
+  logic         [            15:0]       rd_index;
+  logic         [            15:0]       wr_index;
+  logic         [NUM_COUNTERS-1:0][31:0] count_inc;
+  logic         [             1:0]       octave;
+
+  skr_regs #(
+      .DESC_EN  (DESC_EN),
+      .BUDGET_EN(BUDGET_EN)
+  ) u_regs (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_psel             (i_psel),
+      .i_penable          (i_penable),
+      .i_pwrite           (i_pwrite),
+      .i_paddr            (i_paddr),
+      .i_pwdata           (i_pwdata),
+      .i_pstrb            (i_pstrb),
+      .o_prdata           (o_prdata),
+      .o_pready           (o_pready),
+      .o_pslverr          (o_pslverr),
+      .o_start            (start),
+      .o_abort            (abort),
+      .o_staged           (staged),
+      .o_staged_format_ok (staged_format_ok),
+      .o_staged_kernels_ok(staged_kernels_ok),
+      .i_begin            (frame_begin),
+      .i_ring_clear       (ring_clear),
+      .i_refuse           (refuse),
+      .i_cfg_code         (cfg_code),
+      .i_busy             (busy),
+      .i_held             (held),
+      .i_drain_wait       (drain_wait),
+      .i_octave           (octave),
+      .i_done             (done),
+      .i_err_set          (err_set),
+      .o_cfg              (cfg),
+      .o_kernels          (kernels),
+      .o_rd_index         (rd_index),
+      .i_wr_index         (wr_index),
+      .i_count_inc        (count_inc),
+      .o_irq              (o_irq)
+  );
+
+  // SEQUENCER
+  logic               rd_error;
+  logic               wr_error;
+  logic               cmd_valid;
+  logic               cmd_ready;
+  stripe_cmd_t        cmd;
+  dim_t               frame_w;
+  dim_t               frame_h;
+  logic               bank;
+  logic               base_write;
+  addr_t              base_addr;
+  logic        [23:0] base_pitch;
+  logic               bus_idle;
+  logic               front_idle;
+  logic               front_flush;
+  logic               front_rst_n;
+  logic               stop;
+  logic               stop_rewind;
+  logic               pair_taken;
+  logic        [31:0] front_cycles_inc;
+
+  skr_seq u_seq (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_start            (start),
+      .i_abort            (abort),
+      .i_staged           (staged),
+      .i_staged_format_ok (staged_format_ok),
+      .i_staged_kernels_ok(staged_kernels_ok),
+      .i_cfg              (cfg),
+      .i_rd_index         (rd_index),
+      .i_wr_index         (wr_index),
+      .o_begin            (frame_begin),
+      .o_ring_clear       (ring_clear),
+      .o_refuse           (refuse),
+      .o_cfg_code         (cfg_code),
+      .o_busy             (busy),
+      .o_held             (held),
+      .o_drain_wait       (drain_wait),
+      .o_done             (done),
+      .o_err_set          (err_set),
+      .i_rd_error         (rd_error),
+      .i_wr_error         (wr_error),
+      .o_cmd_valid        (cmd_valid),
+      .i_cmd_ready        (cmd_ready),
+      .o_cmd              (cmd),
+      .o_octave           (octave),
+      .o_frame_w          (frame_w),
+      .o_frame_h          (frame_h),
+      .o_bank             (bank),
+      .o_base_write       (base_write),
+      .o_base_addr        (base_addr),
+      .o_base_pitch       (base_pitch),
+      .i_bus_idle         (bus_idle),
+      .i_front_idle       (front_idle),
+      .o_front_flush      (front_flush),
+      .o_stop             (stop),
+      .o_stop_rewind      (stop_rewind),
+      .i_pair_taken       (pair_taken),
+      .o_front_cycles_inc (front_cycles_inc)
+  );
+
+  // FREEZE
+  logic [NUM_FREEZE_REQ-1:0] freeze_req;
+  logic [    NUM_FREEZE-1:0] freeze;
+
+  skr_freeze #(
+      .NUM_REQ   (NUM_FREEZE_REQ),
+      .NUM_COPIES(NUM_FREEZE)
+  ) u_freeze (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_req   (freeze_req),
+      .o_freeze(freeze)
+  );
+
+  // FRONT RESET
+  // A stopped frame can leave a part of a row in the filter bank and the
+  // detector, so the sequencer resets them before the next frame.
+  assign front_rst_n = i_rst_n && !front_flush;
+
+  // FETCHER
+  logic      fetch_idle;
+  logic      pix_valid;
+  pix_pair_t pix;
+
+  skr_fetch u_fetch (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cmd_valid  (cmd_valid),
+      .o_cmd_ready  (cmd_ready),
+      .i_cmd        (cmd),
+      .i_stop       (stop),
+      .o_idle       (fetch_idle),
+      .o_rd_error   (rd_error),
+      .o_axi_arvalid(o_axi_arvalid),
+      .i_axi_arready(i_axi_arready),
+      .o_axi_araddr (o_axi_araddr),
+      .o_axi_arlen  (o_axi_arlen),
+      .i_axi_rvalid (i_axi_rvalid),
+      .o_axi_rready (o_axi_rready),
+      .i_axi_rid    (i_axi_rid),
+      .i_axi_rdata  (i_axi_rdata),
+      .i_axi_rresp  (i_axi_rresp),
+      .i_axi_rlast  (i_axi_rlast),
+      .i_freeze     (freeze[FREEZE_FETCH]),
+      .o_pix_valid  (pix_valid),
+      .o_pix        (pix)
+  );
+
+  assign o_axi_arid    = AXI_READ_ID;
+  assign o_axi_arsize  = AXI_SIZE_16B;
+  assign o_axi_arburst = AXI_BURST_INCR;
+  assign o_axi_arlock  = 1'b0;
+  assign o_axi_arcache = AXI_CACHE_MODIFIABLE;
+  assign o_axi_arprot  = '0;
+  assign o_axi_arqos   = '0;
+
+  assign pair_taken = pix_valid && !freeze[FREEZE_FETCH];
+
+  // FILTER BANK
+  logic        g_valid;
+  gauss_pair_t g;
+  logic        filter_idle;
+
+  skr_filter_bank u_filter (
+      .i_clk      (i_clk),
+      .i_rst_n    (front_rst_n),
+      .i_freeze   (freeze[FREEZE_FILTER]),
+      .i_kernels  (kernels[bank]),
+      .i_pix_valid(pix_valid),
+      .i_pix      (pix),
+      .o_g_valid  (g_valid),
+      .o_g        (g),
+      .o_idle     (filter_idle)
+  );
+
+  // DETECTOR
+  logic  cand_pulse;
+  logic  detect_idle;
+  logic  cand_valid;
+  logic  cand_ready;
+  cand_t cand;
+
+  skr_detect u_detect (
+      .i_clk       (i_clk),
+      .i_rst_n     (front_rst_n),
+      .i_freeze    (freeze[FREEZE_DETECT]),
+      .i_frame_w   (frame_w),
+      .i_frame_h   (frame_h),
+      .i_octave    (octave),
+      .i_contrast  (cfg.contrast),
+      .i_g_valid   (g_valid),
+      .i_g         (g),
+      .o_freeze_req(freeze_req[FREEZE_REQ_DETECT]),
+      .o_cand_pulse(cand_pulse),
+      .o_idle      (detect_idle),
+      .o_cand_valid(cand_valid),
+      .o_cand      (cand),
+      .i_cand_ready(cand_ready)
+  );
+
+  // CANDIDATE RECORDS
+  logic    rec_valid;
+  logic    rec_ready;
+  record_t rec;
+  logic    record_idle;
+
+  skr_cand_record #(
+      .DESC_EN(DESC_EN)
+  ) u_cand_record (
+      .i_clk       (i_clk),
+      .i_rst_n     (front_rst_n),
+      .i_cand_valid(cand_valid),
+      .o_cand_ready(cand_ready),
+      .i_cand      (cand),
+      .o_rec_valid (rec_valid),
+      .i_rec_ready (rec_ready),
+      .o_rec       (rec),
+      .o_idle      (record_idle)
+  );
+
+  // RING WRITER
+  logic                   ring_idle;
+  logic                   rec_job;
+  logic                   rec_visible;
+  logic                   drop_full;
+  logic                   ring_wr_error;
+  logic  [          31:0] drop_error_count;
+  logic                   drop_error_valid;
+  logic  [          15:0] unused_issued_index;
+  logic                   ring_aw_valid;
+  logic                   ring_aw_ready;
+  addr_t                  ring_aw_addr;
+  logic  [ AXI_LEN_W-1:0] ring_aw_len;
+  logic                   ring_w_valid;
+  logic                   ring_w_ready;
+  logic  [AXI_DATA_W-1:0] ring_w_data;
+  logic  [AXI_STRB_W-1:0] ring_w_strb;
+  logic                   ring_w_last;
+  logic                   ring_b_valid;
+  logic                   ring_b_error;
+
+  skr_ring_writer #(
+      .DESC_EN(DESC_EN)
+  ) u_ring_writer (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_rec_valid       (rec_valid),
+      .o_rec_ready       (rec_ready),
+      .i_rec             (rec),
+      .i_ring_base       (cfg.ring_base),
+      .i_ring_size       (cfg.ring_size),
+      .i_ring_clear      (ring_clear),
+      .i_rd_index        (rd_index),
+      .i_stop            (stop),
+      .i_stop_rewind     (stop_rewind),
+      .o_wr_index        (wr_index),
+      .o_issued_index    (unused_issued_index),
+      .o_idle            (ring_idle),
+      .o_job             (rec_job),
+      .o_visible         (rec_visible),
+      .o_drop_full       (drop_full),
+      .o_wr_error        (ring_wr_error),
+      .o_drop_error_count(drop_error_count),
+      .o_drop_error_valid(drop_error_valid),
+      .o_aw_valid        (ring_aw_valid),
+      .i_aw_ready        (ring_aw_ready),
+      .o_aw_addr         (ring_aw_addr),
+      .o_aw_len          (ring_aw_len),
+      .o_w_valid         (ring_w_valid),
+      .i_w_ready         (ring_w_ready),
+      .o_w_data          (ring_w_data),
+      .o_w_strb          (ring_w_strb),
+      .o_w_last          (ring_w_last),
+      .i_b_valid         (ring_b_valid),
+      .i_b_error         (ring_b_error)
+  );
+
+  // BASE WRITER
+  logic                   base_idle;
+  logic                   base_wr_error;
+  logic                   base_aw_valid;
+  logic                   base_aw_ready;
+  addr_t                  base_aw_addr;
+  logic  [ AXI_LEN_W-1:0] base_aw_len;
+  logic                   base_w_valid;
+  logic                   base_w_ready;
+  logic  [AXI_DATA_W-1:0] base_w_data;
+  logic  [AXI_STRB_W-1:0] base_w_strb;
+  logic                   base_w_last;
+  logic                   base_b_valid;
+  logic                   base_b_error;
+
+  skr_base_writer u_base_writer (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_enable    (base_write),
+      .i_base_addr (base_addr),
+      .i_base_pitch(base_pitch),
+      .i_stop      (stop),
+      .i_freeze    (freeze[FREEZE_BASE]),
+      .i_g_valid   (g_valid),
+      .i_g         (g),
+      .o_freeze_req(freeze_req[FREEZE_REQ_BASE]),
+      .o_idle      (base_idle),
+      .o_wr_error  (base_wr_error),
+      .o_aw_valid  (base_aw_valid),
+      .i_aw_ready  (base_aw_ready),
+      .o_aw_addr   (base_aw_addr),
+      .o_aw_len    (base_aw_len),
+      .o_w_valid   (base_w_valid),
+      .i_w_ready   (base_w_ready),
+      .o_w_data    (base_w_data),
+      .o_w_strb    (base_w_strb),
+      .o_w_last    (base_w_last),
+      .i_b_valid   (base_b_valid),
+      .i_b_error   (base_b_error)
+  );
+
+  // WRITE ARBITER
+  skr_axi_wr_arb u_wr_arb (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_base_aw_valid(base_aw_valid),
+      .o_base_aw_ready(base_aw_ready),
+      .i_base_aw_addr (base_aw_addr),
+      .i_base_aw_len  (base_aw_len),
+      .i_base_w_valid (base_w_valid),
+      .o_base_w_ready (base_w_ready),
+      .i_base_w_data  (base_w_data),
+      .i_base_w_strb  (base_w_strb),
+      .i_base_w_last  (base_w_last),
+      .o_base_b_valid (base_b_valid),
+      .o_base_b_error (base_b_error),
+      .i_ring_aw_valid(ring_aw_valid),
+      .o_ring_aw_ready(ring_aw_ready),
+      .i_ring_aw_addr (ring_aw_addr),
+      .i_ring_aw_len  (ring_aw_len),
+      .i_ring_w_valid (ring_w_valid),
+      .o_ring_w_ready (ring_w_ready),
+      .i_ring_w_data  (ring_w_data),
+      .i_ring_w_strb  (ring_w_strb),
+      .i_ring_w_last  (ring_w_last),
+      .o_ring_b_valid (ring_b_valid),
+      .o_ring_b_error (ring_b_error),
+      .o_axi_awvalid  (o_axi_awvalid),
+      .i_axi_awready  (i_axi_awready),
+      .o_axi_awaddr   (o_axi_awaddr),
+      .o_axi_awlen    (o_axi_awlen),
+      .o_axi_wvalid   (o_axi_wvalid),
+      .i_axi_wready   (i_axi_wready),
+      .o_axi_wdata    (o_axi_wdata),
+      .o_axi_wstrb    (o_axi_wstrb),
+      .o_axi_wlast    (o_axi_wlast),
+      .i_axi_bvalid   (i_axi_bvalid),
+      .o_axi_bready   (o_axi_bready),
+      .i_axi_bid      (i_axi_bid),
+      .i_axi_bresp    (i_axi_bresp)
+  );
+
+  assign wr_error = ring_wr_error || base_wr_error;
+
+  assign o_axi_awid = AXI_WRITE_ID;
+  assign o_axi_awsize = AXI_SIZE_16B;
+  assign o_axi_awburst = AXI_BURST_INCR;
+  assign o_axi_awlock = 1'b0;
+  assign o_axi_awcache = AXI_CACHE_MODIFIABLE;
+  assign o_axi_awprot = '0;
+  assign o_axi_awqos = '0;
+
+  // PASS END
+  assign bus_idle = fetch_idle && base_idle && ring_idle;
+  assign front_idle = filter_idle && detect_idle && !cand_valid && record_idle;
+
+  // COUNTER EVENTS
+  // Units that are not in this build leave their counters at zero.
+  always_comb begin
+    count_inc = '0;
+    count_inc[counter_slot(REG_CNT_CANDIDATES)] = 32'(cand_pulse);
+    count_inc[counter_slot(REG_CNT_DROP_RING_FULL)] = 32'(drop_full);
+    count_inc[counter_slot(REG_CNT_DROP_ERROR)] = drop_error_valid ? drop_error_count : '0;
+    count_inc[counter_slot(REG_CNT_RECORD_JOBS)] = 32'(rec_job);
+    count_inc[counter_slot(REG_CNT_RECORDS)] = 32'(rec_visible);
+    count_inc[counter_slot(REG_CNT_CYCLES)] = 32'(busy);
+    count_inc[counter_slot(REG_CNT_FRONT_PAIRS)] = 32'(pair_taken);
+    count_inc[counter_slot(REG_CNT_FRONT_CYCLES)] = front_cycles_inc;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [AXI_ADDR_W+AXI_LEN_W-1:0] ar_payload;
+  logic [AXI_ADDR_W+AXI_LEN_W-1:0] aw_payload;
+  logic [ AXI_DATA_W+AXI_STRB_W:0] w_payload;
+
+  assign ar_payload = {o_axi_araddr, o_axi_arlen};
+  assign aw_payload = {o_axi_awaddr, o_axi_awlen};
+  assign w_payload  = {o_axi_wdata, o_axi_wstrb, o_axi_wlast};
+
+  a_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && ar_payload == $past(
+      ar_payload
+  ))
+  else $error("skr_sift: AR changed before it was accepted");
+
+  a_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && aw_payload == $past(
+      aw_payload
+  ))
+  else $error("skr_sift: AW changed before it was accepted");
+
+  a_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && w_payload == $past(
+      w_payload
+  ))
+  else $error("skr_sift: W changed before it was accepted");
+
+  a_no_read_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !busy |-> !o_axi_arvalid)
+  else $error("skr_sift: read request while no frame runs");
+
+  a_no_write_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !busy |-> !o_axi_awvalid)
+  else $error("skr_sift: write request while no frame runs");
+
+  a_ar_no_4k_cross :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_arvalid |-> (32'(o_axi_araddr[11:0]) + (32'(o_axi_arlen) + 1) * BEAT_BYTES <= AXI_BOUNDARY))
+  else $error("skr_sift: read burst crosses 4 KB");
+
+  a_aw_no_4k_cross :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_awvalid |-> (32'(o_axi_awaddr[11:0]) + (32'(o_axi_awlen) + 1) * BEAT_BYTES <= AXI_BOUNDARY))
+  else $error("skr_sift: write burst crosses 4 KB");
+`endif
+
+endmodule
