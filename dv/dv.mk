@@ -8,6 +8,11 @@ TOP_VERILATOR ?= verilator
 TOP_VERILATOR_COVERAGE ?= verilator_coverage
 TOP_CFLAGS := -O2 -std=c11 -fPIC -I$(ROOT)/dv/model/c
 
+# The same scene at every legal stripe width, each against the model's order for that width.
+TOP_WIDTHS := 64 128 192 256 320 384 448 512
+TOP_WIDTH_TESTS := $(TOP_WIDTHS:%=frame_border_w%)
+$(foreach width,$(TOP_WIDTHS),$(eval TOP_ARGS.frame_border_w$(width) := +TEST=frame +SCENE=border_256x64 +STRIPE=$(width)))
+
 # Every test is a name and its plusargs.
 TOP_TESTS := regs staged reset \
   frame_checker_64x64 frame_checker10_128x64 frame_blobs_208x128 frame_border_256x64 \
@@ -15,7 +20,7 @@ TOP_TESTS := regs staged reset \
   frame_adjacent_128x64_s128 frame_cloud_1024x256 frame_cloud10_1024x256 frame_dense_ring_full \
   frame_noise_128x128_octaves2 frame_adjacent_128x64_header \
   stop_abort stop_abort_held stop_read stop_read_decerr stop_read_id stop_write stop_write_split \
-  stop_write_decerr
+  stop_write_decerr $(TOP_WIDTH_TESTS)
 
 TOP_ARGS.regs := +TEST=regs
 TOP_ARGS.staged := +TEST=staged

@@ -1,0 +1,34 @@
+# Sikar-SIFT build and test entry points
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD ?= $(ROOT)/build
+export ROOT BUILD
+
+.DEFAULT_GOAL := help
+.PHONY: help lint test elab perf synth synth-unit mutants scenes check-scales accuracy clean
+
+help:
+	@echo "make lint elab test   checks run on every change"
+	@echo "make perf             filter bank throughput on a 1024x256 pass"
+	@echo "make synth-unit       synthesis and timing of the filter bank and detector"
+	@echo "make mutants          one-line RTL faults against their tests"
+	@echo "make check-scales     model scale images against SciPy"
+
+include tools/sim.mk
+include tools/flow.mk
+include dv/model/c/model.mk
+include dv/model/py/py.mk
+include dv/lint/lint.mk
+include dv/unit/fetch/fetch.mk
+include dv/unit/filter/filter.mk
+include dv/unit/detect/detect.mk
+include dv/unit/arith/arith.mk
+include dv/dv.mk
+include dv/mutants/mutants.mk
+
+test: test-fetch test-filter test-detect test-arith test-top
+
+perf: perf-front
+
+clean:
+	rm -rf $(BUILD)
