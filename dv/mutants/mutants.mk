@@ -15,7 +15,7 @@ MUTANT_IDS ?=
 mutants:
 	python3 -B $(ROOT)/dv/mutants/run.py --root $(ROOT) --table $(MUTANT_TABLE) \
 	  --waivers $(MUTANT_WAIVERS) --build $(MUTANT_DIR) --timeout $(MUTANT_TIMEOUT) \
-	  --units "$(MUTANT_UNITS)" --ids "$(MUTANT_IDS)"
+	  --units "$(MUTANT_UNITS)" --ids "$(MUTANT_IDS)" $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 # Draws only the rows that the table lacks, so an existing row never changes.
 mutants-draw:

@@ -5,6 +5,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -123,6 +124,7 @@ def main():
     parser.add_argument("--ids", default="", help="run only these rows")
     parser.add_argument("--timeout", type=int, default=900, help="seconds for one test run")
     parser.add_argument("--make", default=os.environ.get("MAKE", "make"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="rows run at once")
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
@@ -141,23 +143,24 @@ def main():
 
     # BASELINE
     # Every test must pass on the unchanged RTL, or its kills would mean nothing.
-    baseline = {}
-    for test in sorted({row["test"] for row in rows}):
+    def run_baseline(test):
         name = "baseline_" + "_".join(shlex.split(test)).replace("/", "_").replace("=", "_")
         copy = os.path.join(build, name)
         copy_tree(root, copy)
         code = run_test(copy, test, os.path.join(build, name + ".log"), args.timeout, args.make)
-        baseline[test] = code == 0
         print(f"baseline {test}: {'passes' if code == 0 else 'FAILS' if code is not None else 'TIMEOUT'}",
               flush=True)
+        return code == 0
+
+    tests = sorted({row["test"] for row in rows})
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baseline = dict(zip(tests, pool.map(run_baseline, tests)))
 
     # MUTANTS
-    results = []
-    for row in rows:
+    def run_row(row):
         name = f"m{int(row['id']):03d}"
         copy = os.path.join(build, name)
         log = os.path.join(build, name + ".log")
-        status = None
         if not baseline[row["test"]]:
             status = BASELINE_FAILS
         else:
@@ -178,8 +181,11 @@ def main():
                     status = SURVIVED
             if status in PASSING:
                 shutil.rmtree(copy, ignore_errors=True)
-        results.append((row, status))
         print(f"{name} {row['file']}:{row['line']} {row['operator']} [{row['test']}] {status}", flush=True)
+        return status
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(zip(rows, pool.map(run_row, rows)))
 
     # REPORT
     with open(os.path.join(build, "results.tsv"), "w", encoding="utf-8") as handle:

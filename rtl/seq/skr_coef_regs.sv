@@ -39,11 +39,9 @@ module skr_coef_regs
   // Loops with fixed indices select the entry, so scales 6 and 7 read 0.
   always_comb begin
     old_coef = '0;
-    old_sum  = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int scale = 0; scale < NUM_SCALES; scale++) begin
         if (32'(i_bank) == bank && 32'(i_scale) == scale) begin
-          old_sum  = sum_r[bank][scale];
           old_coef = staged_r[bank][scale][i_tap];
         end
       end
@@ -61,7 +59,15 @@ module skr_coef_regs
 
   // RUNNING SUM
   // Each sum follows its staged kernel one write at a time, so the check at a
-  // frame begin needs no adder tree.
+  // frame begin needs no adder tree. The sum is updated one clock after the
+  // write to keep the address decode and the add in separate clocks. APB
+  // needs two clocks a transfer, so no start can be checked in between.
+  logic               pend_r;
+  logic [ BANK_W-1:0] pend_bank_r;
+  logic [SCALE_W-1:0] pend_scale_r;
+  logic [  SUM_W-1:0] old_term_r;
+  logic [  SUM_W-1:0] new_term_r;
+
   always_comb begin
     if (i_tap == '0) begin
       old_term = SUM_W'(old_coef);
@@ -70,20 +76,57 @@ module skr_coef_regs
       old_term = SUM_W'(old_coef) << 1;
       new_term = SUM_W'(new_coef) << 1;
     end
-    sum_nxt = old_sum - old_term + new_term;
+  end
+
+  always_comb begin
+    old_sum = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int scale = 0; scale < NUM_SCALES; scale++) begin
+        if (32'(pend_bank_r) == bank && 32'(pend_scale_r) == scale) old_sum = sum_r[bank][scale];
+      end
+    end
+    sum_nxt = old_sum - old_term_r + new_term_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       staged_r <= '0;
-      sum_r    <= '0;
     end else if (i_wr_en) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         for (int scale = 0; scale < NUM_SCALES; scale++) begin
           if (32'(i_bank) == bank && 32'(i_scale) == scale) begin
             staged_r[bank][scale][i_tap] <= new_coef;
-            sum_r[bank][scale]           <= sum_nxt;
           end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_r       <= 1'b0;
+      pend_bank_r  <= '0;
+      pend_scale_r <= '0;
+      old_term_r   <= '0;
+      new_term_r   <= '0;
+    end else begin
+      pend_r <= i_wr_en;
+      if (i_wr_en) begin
+        pend_bank_r  <= i_bank;
+        pend_scale_r <= i_scale;
+        old_term_r   <= old_term;
+        new_term_r   <= new_term;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_r <= '0;
+    end else if (pend_r) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int scale = 0; scale < NUM_SCALES; scale++) begin
+          if (32'(pend_bank_r) == bank && 32'(pend_scale_r) == scale) sum_r[bank][scale] <= sum_nxt;
         end
       end
     end
@@ -91,7 +134,7 @@ module skr_coef_regs
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      o_staged_ok[bank] = 1'b1;
+      o_staged_ok[bank] = !pend_r;
       for (int scale = 0; scale < NUM_SCALES; scale++) begin
         if (sum_r[bank][scale] != SUM_W'(KERNEL_SUM)) o_staged_ok[bank] = 1'b0;
       end
@@ -119,12 +162,16 @@ module skr_coef_regs
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_check
     for (genvar scale = 0; scale < NUM_SCALES; scale++) begin : g_scale_check
       a_sum_tracks :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_r[bank][scale] == full_sum(
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) !pend_r && !i_wr_en |-> sum_r[bank][scale] == full_sum(
           staged_r[bank][scale]
       ))
       else $error("skr_coef_regs: running sum of bank %0d scale %0d is wrong", bank, scale);
     end
   end
+
+  a_write_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |=> !i_wr_en)
+  else $error("skr_coef_regs: coefficient writes in consecutive clocks");
 
   a_scale_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> 32'(i_scale) < NUM_SCALES)
