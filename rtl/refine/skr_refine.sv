@@ -1,0 +1,431 @@
+// Keypoint refiner: one fit per clock, one relocation, results in candidate order.
+module skr_refine
+  import skr_pkg::*;
+  import skr_refine_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic        [      15:0] i_contrast,    // T_c, held while a candidate is inside
+    input  logic        [EDGE_W-1:0] i_edge_ratio,  // E, held likewise
+    input  logic                     i_cand_valid,
+    input  cand_t                    i_cand,
+    output logic                     o_cand_ready,
+    output logic                     o_res_valid,
+    input  logic                     i_res_ready,
+    output refine_res_t              o_res,
+    output logic                     o_idle         // no candidate or result inside
+);
+
+  localparam int unsigned BOX_W = $bits(dog_box_t);
+  localparam int unsigned RES_W = $bits(refine_res_t);
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned USED_W = SLOT_W + 1;
+  localparam logic [USED_W-1:0] ALL_SLOTS = USED_W'(NUM_SLOTS);
+  localparam int unsigned CENTRE = BOX / 2;
+
+  // SLOTS
+  // Every candidate owns a slot from its acceptance until its result is read, and
+  // slots are handed out and read in candidate order.
+  slot_t tail_r;
+  slot_t head_r;
+  logic [USED_W-1:0] used_r;
+  logic [NUM_SLOTS-1:0] done_r;
+  logic accept;
+  logic reissue_r;
+  fit_tag_t reissue_tag_r;
+  logic res_rd_en;
+
+  assign o_cand_ready = !reissue_r && (used_r != ALL_SLOTS);
+  assign accept = i_cand_valid && o_cand_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_r <= '0;
+      head_r <= '0;
+      used_r <= '0;
+    end else begin
+      if (accept) tail_r <= tail_r + 1'b1;
+      if (res_rd_en) head_r <= head_r + 1'b1;
+      if (accept && !res_rd_en) used_r <= used_r + 1'b1;
+      if (!accept && res_rd_en) used_r <= used_r - 1'b1;
+    end
+  end
+
+  // SNAPSHOT STORE
+  // A snapshot is read as its first fit leaves, FIT_LATENCY + 1 clocks after acceptance,
+  // so fewer entries than slots suffice and the store is addressed by the low slot bits.
+  logic fit_reissue;
+  fit_tag_t fit_tag;
+  dog_box_t stored_box;
+  logic [BOX_W-1:0] stored_bits;
+
+  skr_ram_1r1w #(
+      .DEPTH(SNAPSHOT_DEPTH),
+      .WIDTH(BOX_W)
+  ) u_snapshots (
+      .i_clk    (i_clk),
+      .i_rd_en  (fit_reissue),
+      .i_rd_addr(fit_tag.slot[SNAPSHOT_ADDR_W-1:0]),
+      .o_rd_data(stored_bits),
+      .i_wr_en  (accept),
+      .i_wr_addr(tail_r[SNAPSHOT_ADDR_W-1:0]),
+      .i_wr_data(i_cand.box)
+  );
+
+  assign stored_box = dog_box_t'(stored_bits);
+
+  // ISSUE
+  // A second fit takes the clock after its first fit leaves, and new candidates wait for it.
+  stencil_t issue_stencil;
+  fit_tag_t issue_tag;
+  logic issue_valid_r;
+  stencil_t issue_stencil_r;
+  fit_tag_t issue_tag_r;
+
+  always_comb begin
+    if (reissue_r) begin
+      issue_stencil = stencil_at(stored_box, reissue_tag_r.move);
+      issue_tag = reissue_tag_r;
+    end else begin
+      issue_stencil = stencil_at(i_cand.box, '0);
+      issue_tag.slot = tail_r;
+      issue_tag.second = 1'b0;
+      issue_tag.reissued = 1'b0;
+      issue_tag.move = '0;
+      issue_tag.minimum = i_cand.box[CENTRE][CENTRE][CENTRE][DOG_W-1];
+      issue_tag.octave = i_cand.octave;
+      issue_tag.level = i_cand.level;
+      issue_tag.y = i_cand.y;
+      issue_tag.x = i_cand.x;
+    end
+    issue_tag.centre = issue_stencil.centre;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) issue_valid_r <= 1'b0;
+    else issue_valid_r <= reissue_r || accept;
+  end
+
+  always_ff @(posedge i_clk) begin
+    issue_stencil_r <= issue_stencil;
+    issue_tag_r     <= issue_tag;
+  end
+
+  // FIT
+  logic fit_valid;
+  logic fit_singular;
+  logic fit_edge;
+  offset_t [AXES-1:0] fit_offset;
+  grad_t [AXES-1:0] fit_grad;
+  fit_tag_t tag_delay_r[FIT_LATENCY];
+  logic [FIT_LATENCY-1:0] tag_valid_r;
+
+  skr_refine_fit u_fit (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_edge_ratio(i_edge_ratio),
+      .i_valid     (issue_valid_r),
+      .i_stencil   (issue_stencil_r),
+      .o_valid     (fit_valid),
+      .o_singular  (fit_singular),
+      .o_edge      (fit_edge),
+      .o_offset    (fit_offset),
+      .o_grad      (fit_grad)
+  );
+
+  always_ff @(posedge i_clk) begin
+    tag_delay_r[0] <= issue_tag_r;
+    for (int stage = 1; stage < FIT_LATENCY; stage++) tag_delay_r[stage] <= tag_delay_r[stage-1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) tag_valid_r <= '0;
+    else tag_valid_r <= {tag_valid_r[FIT_LATENCY-2:0], issue_valid_r};
+  end
+
+  // RELOCATION
+  // The second fit is issued as soon as the first fit leaves, ahead of its response.
+  move_vec_t fit_step;
+  logic signed [3:0] fit_new_level;
+  logic fit_in_range;
+  fit_tag_t resp_tag;
+
+  always_comb begin
+    for (int axis = 0; axis < AXES; axis++) fit_step[axis] = move_of(fit_offset[axis]);
+  end
+
+  assign fit_tag = tag_delay_r[FIT_LATENCY-1];
+  assign fit_new_level = $signed({2'b00, fit_tag.level}) + 4'(fit_step[AXIS_S]);
+  assign fit_in_range = (fit_new_level >= 4'sd1) && (fit_new_level <= 4'sd3);
+  assign fit_reissue = fit_valid && !fit_tag.second && !fit_singular && (fit_step != '0) && fit_in_range;
+
+  always_comb begin
+    resp_tag = fit_tag;
+    resp_tag.reissued = fit_reissue;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) reissue_r <= 1'b0;
+    else reissue_r <= fit_reissue;
+  end
+
+  always_ff @(posedge i_clk) begin
+    reissue_tag_r        <= fit_tag;
+    reissue_tag_r.second <= 1'b1;
+    reissue_tag_r.move   <= fit_step;
+  end
+
+  // RESPONSE
+  logic exit_valid;
+  fit_tag_t exit_tag;
+  logic exit_singular;
+  logic exit_edge;
+  logic exit_contrast;
+  move_vec_t exit_step;
+  offset_t [AXES-1:0] exit_offset;
+  resp_t exit_response;
+  logic [15:0] exit_scale;
+  logic [23:0] exit_y;
+  logic [23:0] exit_x;
+  dim_t exit_y_fit;
+  dim_t exit_x_fit;
+  logic [1:0] exit_level;
+
+  skr_refine_resp u_resp (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_contrast(i_contrast),
+      .i_valid   (fit_valid),
+      .i_tag     (resp_tag),
+      .i_singular(fit_singular),
+      .i_edge    (fit_edge),
+      .i_offset  (fit_offset),
+      .i_grad    (fit_grad),
+      .o_valid   (exit_valid),
+      .o_tag     (exit_tag),
+      .o_singular(exit_singular),
+      .o_edge    (exit_edge),
+      .o_contrast(exit_contrast),
+      .o_step    (exit_step),
+      .o_offset  (exit_offset),
+      .o_response(exit_response),
+      .o_scale   (exit_scale),
+      .o_y       (exit_y),
+      .o_x       (exit_x),
+      .o_y_fit   (exit_y_fit),
+      .o_x_fit   (exit_x_fit),
+      .o_level   (exit_level)
+  );
+
+  // EXIT
+  // A first fit that moved inside the level range leaves no result, because its second fit will.
+  logic exit_moved;
+  logic exit_write;
+  refine_outcome_e exit_outcome;
+  refine_res_t exit_res;
+
+  assign exit_moved = (exit_step != '0);
+  assign exit_write = exit_valid && !exit_tag.reissued;
+
+  always_comb begin
+    if (exit_singular) exit_outcome = REFINE_SINGULAR;
+    else if (exit_moved) exit_outcome = REFINE_UNSTABLE;
+    else if (exit_contrast) exit_outcome = REFINE_CONTRAST;
+    else if (exit_edge) exit_outcome = REFINE_EDGE;
+    else exit_outcome = REFINE_ACCEPTED;
+  end
+
+  always_comb begin
+    exit_res.outcome      = exit_outcome;
+    exit_res.level_det    = exit_tag.level;
+    exit_res.kp.octave    = exit_tag.octave;
+    exit_res.kp.level     = exit_level;
+    exit_res.kp.x_det     = exit_tag.x;
+    exit_res.kp.y_det     = exit_tag.y;
+    exit_res.kp.x_fin     = exit_x_fit;
+    exit_res.kp.y_fin     = exit_y_fit;
+    exit_res.kp.offset_x  = exit_offset[AXIS_X];
+    exit_res.kp.offset_y  = exit_offset[AXIS_Y];
+    exit_res.kp.offset_s  = exit_offset[AXIS_S];
+    exit_res.kp.x         = exit_x;
+    exit_res.kp.y         = exit_y;
+    exit_res.kp.scale     = exit_scale;
+    exit_res.kp.response  = exit_response;
+    exit_res.kp.minimum   = exit_tag.minimum;
+    exit_res.kp.relocated = exit_tag.second || (exit_moved && !exit_singular);
+  end
+
+  // RESULT STORE
+  logic [RES_W-1:0] res_rd_bits;
+  logic res_pending_r;
+  logic out_full;
+  logic out_empty;
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic out_pop;
+
+  skr_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH(RES_W)
+  ) u_results (
+      .i_clk    (i_clk),
+      .i_rd_en  (res_rd_en),
+      .i_rd_addr(head_r),
+      .o_rd_data(res_rd_bits),
+      .i_wr_en  (exit_write),
+      .i_wr_addr(exit_tag.slot),
+      .i_wr_data(exit_res)
+  );
+
+  assign res_rd_en = done_r[head_r] && ((OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(res_pending_r)
+      < (OUT_COUNT_W + 1)'(OUT_DEPTH));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r        <= '0;
+      res_pending_r <= 1'b0;
+    end else begin
+      if (exit_write) done_r[exit_tag.slot] <= 1'b1;
+      if (res_rd_en) done_r[head_r] <= 1'b0;
+      res_pending_r <= res_rd_en;
+    end
+  end
+
+  // OUTPUT
+  assign out_pop = o_res_valid && i_res_ready;
+
+  skr_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH(RES_W)
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (res_pending_r),
+      .i_data (res_rd_bits),
+      .o_full (out_full),
+      .i_pop  (out_pop),
+      .o_data (o_res),
+      .o_empty(out_empty),
+      .o_count(out_count)
+  );
+
+  assign o_res_valid = !out_empty;
+  assign o_idle = (used_r == '0) && !res_pending_r && out_empty;
+
+  // STENCIL
+  function automatic dog_t sample (dog_box_t box, move_vec_t move, int dx, int dy, int dk);
+    logic [2:0] col;
+    logic [2:0] row;
+    logic [2:0] level;
+    col   = 3'(CENTRE + int'(move[AXIS_X]) + dx);
+    row   = 3'(CENTRE + int'(move[AXIS_Y]) + dy);
+    level = 3'(CENTRE + int'(move[AXIS_S]) + dk);
+    return box[level][row][col];
+  endfunction
+
+  function automatic stencil_t stencil_at(dog_box_t box, move_vec_t move);
+    stencil_t stencil;
+    stencil.centre = sample (box, move, 0, 0, 0);
+    stencil.plus[AXIS_X] = sample (box, move, 1, 0, 0);
+    stencil.minus[AXIS_X] = sample (box, move, -1, 0, 0);
+    stencil.plus[AXIS_Y] = sample (box, move, 0, 1, 0);
+    stencil.minus[AXIS_Y] = sample (box, move, 0, -1, 0);
+    stencil.plus[AXIS_S] = sample (box, move, 0, 0, 1);
+    stencil.minus[AXIS_S] = sample (box, move, 0, 0, -1);
+    stencil.corner[PAIR_XY] = {
+      sample (box, move, -1, -1, 0),
+      sample (box, move, -1, 1, 0),
+      sample (box, move, 1, -1, 0),
+      sample (box, move, 1, 1, 0)
+    };
+    stencil.corner[PAIR_XS] = {
+      sample (box, move, -1, 0, -1),
+      sample (box, move, -1, 0, 1),
+      sample (box, move, 1, 0, -1),
+      sample (box, move, 1, 0, 1)
+    };
+    stencil.corner[PAIR_YS] = {
+      sample (box, move, 0, -1, -1),
+      sample (box, move, 0, -1, 1),
+      sample (box, move, 0, 1, -1),
+      sample (box, move, 0, 1, 1)
+    };
+    return stencil;
+  endfunction
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [SLOT_W-1:0] exit_age;
+
+  assign exit_age = exit_tag.slot - head_r;
+
+  a_cand_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cand_valid && !o_cand_ready |=> i_cand_valid && $stable(
+      i_cand
+  ))
+  else $error("skr_refine: candidate changed while waiting");
+
+  a_res_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_res_valid && !i_res_ready |=> o_res_valid && $stable(
+      o_res
+  ))
+  else $error("skr_refine: result changed while waiting");
+
+  a_slots_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= ALL_SLOTS)
+  else $error("skr_refine: slot count overflow");
+
+  a_exit_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      exit_valid |-> (USED_W'(exit_age) < used_r) && !done_r[exit_tag.slot])
+  else $error("skr_refine: fit of a slot that is free or already resolved");
+
+  a_one_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exit_write |=> done_r[$past(
+      exit_tag.slot
+  )])
+  else $error("skr_refine: result not recorded");
+
+  a_single_reissue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fit_reissue |-> !fit_tag.second)
+  else $error("skr_refine: candidate relocated twice");
+
+  if (FIT_LATENCY + 1 >= SNAPSHOT_DEPTH) begin : g_snapshot_depth
+    $error("skr_refine: snapshot store shallower than the fit");
+  end
+
+  a_snapshot_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fit_reissue |-> SLOT_W'(tail_r - fit_tag.slot) < SLOT_W'(SNAPSHOT_DEPTH))
+  else $error("skr_refine: snapshot overwritten before its second fit");
+
+  a_first_fit_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      exit_valid && !exit_tag.second |-> exit_tag.move == '0 && exit_tag.minimum == exit_tag.centre[DOG_W-1])
+  else $error("skr_refine: first fit tag does not match its candidate");
+
+  a_reissue_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      exit_valid && exit_tag.reissued |-> !exit_tag.second && !exit_singular && exit_moved)
+  else $error("skr_refine: second fit issued for a fit that does not move");
+
+  a_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_pending_r |-> !out_full)
+  else $error("skr_refine: output queue overflow");
+
+  a_fit_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fit_valid == tag_valid_r[FIT_LATENCY-1])
+  else $error("skr_refine: fit result out of step with its tag");
+
+  a_thresholds_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r != '0 |-> $stable(
+      i_contrast
+  ) && $stable(
+      i_edge_ratio
+  ))
+  else $error("skr_refine: threshold changed with a candidate inside");
+`endif
+
+endmodule
