@@ -1,0 +1,9 @@
+-F ../../../rtl/macros/macros.f
+../../../rtl/pkg/skr_pkg.sv
+-F ../../../rtl/common/common.f
+../../../rtl/refine/skr_kp_tables_pkg.sv
+../../../rtl/refine/skr_refine_pkg.sv
+../../../rtl/refine/skr_recip.sv
+-F ../../../rtl/arith/arith.f
+-F ../../../rtl/orient/orient.f
+tb_skr_orient.sv
