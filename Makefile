@@ -23,10 +23,12 @@ include dv/unit/fetch/fetch.mk
 include dv/unit/filter/filter.mk
 include dv/unit/detect/detect.mk
 include dv/unit/arith/arith.mk
+include dv/unit/refine/refine.mk
+include dv/unit/orient/orient.mk
 include dv/dv.mk
 include dv/mutants/mutants.mk
 
-test: test-fetch test-filter test-detect test-arith test-top
+test: test-fetch test-filter test-detect test-arith test-recip test-refine test-orient test-top
 
 perf: perf-front
 

@@ -12,14 +12,18 @@ lint_params = $(patsubst desc%,DESC_EN=%,$(word 1,$(subst _, ,$(1)))) \
 # Units are linted by their own tops while the top is not yet complete. One
 # module per file lets a file name give the module, and a unit top is a module
 # that no other file of the unit names. Every module of common is its own top.
-LINT_UNITS := common fetch filter detect seq
+LINT_UNITS := common fetch filter detect seq refine arith orient
+# Units that import another unit's packages or modules list it here.
+LINT_DEPS.arith := refine
+LINT_DEPS.orient := refine arith
 lint_files = $(addprefix $(LINT_RTL)/$(1)/,$(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*\#' -e '^[[:space:]]*//' $(LINT_RTL)/$(1)/$(1).f 2>/dev/null))
 lint_unit_tops = for file in $(filter-out %_pkg.sv,$(call lint_files,$(1))); do \
     module=$$(basename $$file .sv); \
     $(if $(filter common,$(1)),echo $$module; continue;) \
     grep -l -w $$module $(call lint_files,$(1)) | grep -q -v -x "$$file" || echo $$module; \
   done
-lint_unit_lists = -F $(LINT_RTL)/common/common.f $(if $(filter common,$(1)),,-F $(LINT_RTL)/$(1)/$(1).f)
+lint_unit_lists = -F $(LINT_RTL)/common/common.f $(foreach dep,$(LINT_DEPS.$(1)),-F $(LINT_RTL)/$(dep)/$(dep).f) \
+  $(if $(filter common,$(1)),,-F $(LINT_RTL)/$(1)/$(1).f)
 
 LINT_VERILATOR_ARGS = --lint-only -Wall $(ROOT)/dv/lint/verilator.vlt
 LINT_SLANG_ARGS = -Werror --error-limit 0 $(addprefix -f ,$(wildcard $(ROOT)/dv/lint/slang.args))
