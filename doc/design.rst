@@ -150,6 +150,40 @@ in that order. Responses return in request order and cannot be refused, so
 a requester issues only reads it has room for. The port serves descriptor
 requests first and orientation requests second.
 
+Refiner and shared arithmetic
+-----------------------------
+
+``skr_refine`` takes the candidate queue head (``i_cand_valid``,
+``i_cand``, ``o_cand_ready``) and returns one ``refine_res_t`` per candidate
+in candidate order (``o_res_valid``, ``i_res_ready``, ``o_res``), with
+``o_idle``. A result carries the outcome (0 accepted, 1 contrast, 2 edge, 3
+singular, 4 unstable), the detected level and a ``keypoint_t``, whose fields
+are defined for the first three outcomes. One fit enters its 27-stage
+pipeline a clock, and a relocated candidate's second fit enters the clock
+after its first fit leaves, holding the input for that clock. Up to 64
+candidates can be inside, and later results wait behind a relocated one.
+``i_contrast`` and ``i_edge_ratio`` must hold while a candidate is inside.
+
+``skr_recip`` (13 clocks), ``skr_rsqrt`` (17 clocks) and the CORDIC pair
+``skr_cordic_vector`` and ``skr_cordic_rotate`` (15 clocks, ``LANES``
+lanes with one valid) take one operation a clock with a fixed latency. Their
+types and latencies are in ``skr_arith_pkg`` and ``skr_refine_pkg``. The
+orientation unit has a reciprocal of its own, so the build has two, where
+the plan shares one between the refiner and the orientation unit.
+
+``skr_orient`` reads its 11 x 11 lattice as 36 groups of four points on a
+12 x 12 grid (the last point of each axis is read and not used), runs each
+returning group's four cells through four CORDIC lanes, votes into four
+36-bin histograms and merges them once a keypoint. A keypoint starts only
+when at most one other keypoint lies between its first read and its peak
+search, which keeps the responses that cannot be refused safe under any
+output stall. It emits one job per peak and pulses ``o_drop_no_peak`` for a
+keypoint without one.
+
+In the present build the refiner, reciprocal, arithmetic units and the
+orientation unit have testbenches of their own against the model, and the
+top does not instantiate them yet.
+
 Sequencer and registers
 -----------------------
 
