@@ -57,8 +57,9 @@ for none) and the test or run that covers it. A cover entry marked
        the same for every legal width. A ring overflow depends on the
        host's timing in any case. The interface specification states the
        order.
-     - ``stripe_widths`` (record sets and in-stripe order over stripe
-       widths, candidate records)
+     - ``frame_border_w64`` to ``frame_border_w512`` (one scene at every
+       legal width against the model's order, candidate records) and the
+       model's own check that the record sets agree over widths
    * - 5
      - After smoothing h[8] = h[9] = maximum. No bin is a strict maximum,
        so the keypoint is neither written nor counted. An all-equal
@@ -67,8 +68,8 @@ for none) and the test or run that covers it. A cover entry marked
      - A peak is h[k] > h[k-1], h[k] >= h[k+1] and at least 0.8 of the
        maximum, so a plateau gives one peak at its first bin and the
        parabola gives its midpoint. No peak at all is a counted drop.
-     - planned: orientation unit test with plateau and flat histograms,
-       counter identity check
+     - ``test-orient`` (plateaus, a flat frame, no-peak drops against the
+       model); planned: the counter identity at the top level
    * - 6
      - Every read took a 4 x 4 quad block from all 16 banks while a row
        pair needs 222 write clocks in 4 banks, so reads got 64% of clocks
@@ -84,8 +85,8 @@ for none) and the test or run that covers it. A cover entry marked
      - serious
      - Indices are cleared when the ring changes at frame start. A read
        index write at or above the size is ignored and flagged.
-     - ``registers`` (read index range) and the testbench assertion on
-       every record address; planned: ``ring_shrink``
+     - ``regs`` (read index range), ``staged`` (a new ring begins from
+       indices of 0) and the testbench check of every record address
    * - 8
      - Abort between the two bursts of a record split at 4 KB leaves the
        visible index stuck. SLVERR on record 28 and OKAY on 29 could let
@@ -94,14 +95,17 @@ for none) and the test or run that covers it. A cover entry marked
      - A record's bursts are atomic. At the end of a stopped frame the
        issued index returns to the visible index and later records are
        counted as error drops.
-     - planned: ``abort_mid_record``, ``write_error_mid_record``
+     - ``stop_write``, ``stop_write_split`` (SLVERR on the second burst of
+       a record split at 4 KB), ``stop_write_decerr``; planned: an abort
+       between the two bursts of a record
    * - 9
      - A relocated centre with H = 0 passed a strict ``<`` singularity test
        and reached the reciprocal with a zero input.
      - minor
      - The test is ``<=``, and the reciprocal's output for zero is defined
        and never used.
-     - planned: refiner unit test with a zero Hessian
+     - ``test-refine`` (zero Hessian, near-singular at the limit and one
+       either side)
    * - 10
      - A DoG row 0, +100, -100, 0 gives a maximum and a minimum in one
        clock. A freeze raised then arrives too late while several snapshots
@@ -110,7 +114,9 @@ for none) and the test or run that covers it. A cover entry marked
      - Extremum flags are computed ahead of capture, so the freeze lands
        before the clock with several candidates reaches capture, which
        writes one snapshot per clock.
-     - ``multi_candidate`` (top level, against the model)
+     - ``frame_adjacent_128x64_s64`` and ``_s128`` (a maximum and a
+       minimum in one clock, against the model) and ``test-detect`` (up to
+       four candidates in one pair, same-level pairs)
    * - 11
      - 13,852,800 / 1.97 + 8,000 x 140 = 8,151,878 clocks exceeds 85% of a
        60 fps frame (8,145,833).
@@ -118,7 +124,7 @@ for none) and the test or run that covers it. A cover entry marked
      - The orientation lattice is 11 x 11 (36 read clocks). The design aims
        at 1.98 pixels per clock and 125 clocks per keypoint, 7,996,364
        clocks.
-     - ``make perf`` (front figure); planned: keypoint figure
+     - ``make perf`` (filter bank figure); planned: the keypoint figure
    * - 12
      - The even-row staging buffer of the window memory (28 Kbit) was
        missing from the memory budget.
@@ -142,7 +148,8 @@ for none) and the test or run that covers it. A cover entry marked
      - A pending start whose ring differs from the current ring waits with
        ``DRAIN_WAIT`` until the read index equals the write index, and only
        then begins and clears both.
-     - planned: ``ring_switch_held``
+     - ``staged`` (a held start with a new ring waits with
+       ``DRAIN_WAIT``)
    * - 15
      - A nearest-bin orientation vote turns a one-LSB difference into a
        16-degree error when the heaviest gradients lie midway between two
@@ -150,7 +157,8 @@ for none) and the test or run that covers it. A cover entry marked
      - serious
      - Each gradient's weight is divided linearly between its two nearest
        bins in the RTL and both models.
-     - planned: orientation unit test with gradients on a bin boundary
+     - ``test-orient`` against the model, which splits every vote;
+       planned: a directed case with gradients on a bin boundary
    * - 16
      - The plan did not say whether an abort or an AXI error cancels a held
        start, so a driver freeing its buffers after an abort could see the
@@ -158,7 +166,8 @@ for none) and the test or run that covers it. A cover entry marked
      - serious
      - A stop cancels a pending start and sets ``HELD_CANCELLED``. The
        engine is idle, with nothing pending, when ``DONE`` is raised.
-     - planned: ``abort_with_held``
+     - ``stop_abort_held``, ``stop_read_decerr`` (a stop with a held
+       start)
    * - 17
      - A shrunken ring (8,192 to 4,096 records with a write index of
        5,000) met both the clear-on-change rule and the index range check,
@@ -166,4 +175,5 @@ for none) and the test or run that covers it. A cover entry marked
      - serious
      - A changed ring begins from indices of 0, and the index range check
        applies only when the ring is unchanged.
-     - planned: ``ring_shrink``
+     - ``staged`` (a new ring begins from indices of 0); planned: a
+       directed shrink from 8,192 to 4,096 records
