@@ -40,10 +40,18 @@ def read_waivers(path):
     return waivers
 
 
+def copy_file(source, target):
+    # Compilers leave short-lived files in the work tree, so one may vanish mid-copy.
+    try:
+        shutil.copy2(source, target)
+    except FileNotFoundError:
+        pass
+
+
 def copy_tree(root, target):
     if os.path.exists(target):
         shutil.rmtree(target)
-    shutil.copytree(root, target, symlinks=True,
+    shutil.copytree(root, target, symlinks=True, copy_function=copy_file,
                     ignore=lambda folder, names: COPY_SKIPS & set(names) if folder == root else set())
 
 
