@@ -1,0 +1,1 @@
+tb_skr_desc.sv
