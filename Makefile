@@ -25,10 +25,11 @@ include dv/unit/detect/detect.mk
 include dv/unit/arith/arith.mk
 include dv/unit/refine/refine.mk
 include dv/unit/orient/orient.mk
+include dv/unit/desc/desc.mk
 include dv/dv.mk
 include dv/mutants/mutants.mk
 
-test: test-fetch test-filter test-detect test-arith test-recip test-refine test-orient test-top
+test: test-fetch test-filter test-detect test-arith test-recip test-refine test-orient test-desc test-top
 
 perf: perf-front
 
