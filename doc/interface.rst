@@ -415,8 +415,9 @@ Interrupt
   start that begins at that moment does so in the next clock.
 - ``ERROR``: set in the clock any of ``ERR_INFO.CFG``, ``AXI_READ``,
   ``AXI_WRITE``, ``START_OVERRUN`` or ``RD_INDEX`` is set.
-- ``WATERMARK``: set in every clock in which the ring fill,
-  (``RING_WR`` - ``RING_RD``) mod ``RING_SIZE``, exceeds ``RING_WATERMARK``.
+- ``WATERMARK``: set in the clock after every clock in which the ring
+  fill, (``RING_WR`` - ``RING_RD``) mod ``RING_SIZE``, exceeds
+  ``RING_WATERMARK``.
 
 Frame sequencing
 ----------------
@@ -496,8 +497,9 @@ was one, so the engine is idle, with nothing pending, when ``DONE`` is
 raised. An abort sets ``ERR_INFO.ABORTED``, an error response on R sets
 ``AXI_READ`` and one on B sets ``AXI_WRITE``. An abort while no frame runs
 cancels a pending start, if any, and raises no interrupt. The counters of a
-stopped frame hold what was counted up to the stop. The identities above
-need not hold for it.
+stopped frame hold what was counted up to the stop. The first two
+identities above need not hold for it, and the third holds for every
+frame.
 
 At the end of a stopped frame the issued ring index is set back to the
 visible index ``RING_WR``. The records that had been issued but not made

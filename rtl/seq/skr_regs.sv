@@ -272,9 +272,19 @@ module skr_regs
   end
 
   // Both indices stay below the ring size, so one correction makes the modulo.
+  // The fill is registered before the compare to keep the subtract and the
+  // compare out of one clock, so the source follows the indices a clock late.
+  logic [INDEX_W-1:0] fill_r;
+
   assign fill = (i_wr_index >= rd_index_r) ? i_wr_index - rd_index_r :
       i_wr_index - rd_index_r + cfg_r.ring_size;
-  assign watermark_hit = fill > watermark_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fill_r <= '0;
+    else fill_r <= fill;
+  end
+
+  assign watermark_hit = fill_r > watermark_r;
 
   assign o_rd_index = rd_index_r;
 
