@@ -20,7 +20,7 @@ TOP_TESTS := regs staged reset \
   frame_adjacent_128x64_s128 frame_cloud_1024x256 frame_cloud10_1024x256 frame_dense_ring_full \
   frame_noise_128x128_octaves2 frame_adjacent_128x64_header \
   stop_abort stop_abort_held stop_read stop_read_decerr stop_read_id stop_write stop_write_split \
-  stop_write_decerr $(TOP_WIDTH_TESTS)
+  stop_write_decerr stop_abort_dense $(TOP_WIDTH_TESTS)
 
 TOP_ARGS.regs := +TEST=regs
 TOP_ARGS.staged := +TEST=staged
@@ -50,6 +50,9 @@ TOP_ARGS.stop_read_id := +TEST=stop +STOP=bad_id
 TOP_ARGS.stop_write := +TEST=stop +STOP=write
 TOP_ARGS.stop_write_split := +TEST=stop +STOP=write_split
 TOP_ARGS.stop_write_decerr := +TEST=stop +STOP=decerr_write
+# An abort while the candidate queue is full and the write channel is slow.
+TOP_ARGS.stop_abort_dense := +TEST=stop +STOP=abort +STOP_SCENE=dense_1024x256 \
+  +STOP_SETTINGS=low_contrast +STOP_TRAFFIC=harsh
 TOP_ARGS.perf := +TEST=perf
 
 top_plusargs = +CASES=$(TOP_CASES) +SEED=$(TOP_SEED) $(TOP_ARGS.$(1))

@@ -235,11 +235,11 @@ task automatic check_counters(input bit stopped);
   if (!stopped && !full_records)
     check_equal(value[int'(REG_CNT_RECORD_JOBS)], value[int'(REG_CNT_CANDIDATES)],
                 "CNT_RECORD_JOBS against CNT_CANDIDATES with candidate records");
-  if (!stopped)
-    check_equal(value[int'(REG_CNT_RECORD_JOBS)],
-                value[int'(REG_CNT_RECORDS)] + value[int'(REG_CNT_DROP_RING_FULL)] +
+  // The record identity holds for a stopped frame too.
+  check_equal(value[int'(REG_CNT_RECORD_JOBS)],
+              value[int'(REG_CNT_RECORDS)] + value[int'(REG_CNT_DROP_RING_FULL)] +
                 value[int'(REG_CNT_DROP_ERROR)],
-                "record identity");
+              "record identity");
 
   // The frame begins after the START write and ends before DONE is seen.
   lowest  = u_mem.first_ar_cycle >= 0 ? done_cycle - u_mem.first_ar_cycle - 4 : 0;
@@ -505,6 +505,12 @@ task automatic test_regs();
         '{'h77C, 'hFFFF}
     };
     foreach (fields[index]) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        apb_write(12'(fields[index][0]), '1);
+        apb_write(12'(fields[index][0]), 0, 4'(1 << lane));
+        expect_reg(12'(fields[index][0]), fields[index][1] & ~(32'hFF << (8 * lane)), '1, $sformatf(
+                   "byte lane %0d cleared alone", lane));
+      end
       apb_write(12'(fields[index][0]), '1);
       expect_reg(12'(fields[index][0]), fields[index][1], '1, "all ones");
       apb_write(12'(fields[index][0]), 0);
@@ -831,10 +837,14 @@ task automatic test_stop();
   string kind = "abort";
   logic [31:0] data, records, dropped;
   int count, target, error_bits, visible;
+  string scene = "blobs_256x128", settings = "one_octave", traffic = "random";
   bit held = $test$plusargs("HELD");
   void'($value$plusargs("STOP=%s", kind));
-  set_traffic("random");
-  program_frame("blobs_256x128", "one_octave", 0, 64, 0, 1, 0, count);
+  void'($value$plusargs("STOP_SCENE=%s", scene));
+  void'($value$plusargs("STOP_SETTINGS=%s", settings));
+  void'($value$plusargs("STOP_TRAFFIC=%s", traffic));
+  set_traffic(traffic);
+  program_frame(scene, settings, 0, 64, 0, 1, 0, count);
   expect_model_records();
   check(count >= 4, "the scene gives enough records for a stop");
   target = 1 + int'(pick(host_rand, 0, 1));
