@@ -22,6 +22,9 @@ PASSING = {KILLED, WAIVED}
 
 COPY_SKIPS = {"build", ".git", ".ci"}
 
+# Units that import another unit's packages or modules, as in the lint make include.
+UNIT_DEPS = {"arith": ["refine"], "orient": ["refine", "arith"], "desc": ["refine", "arith"]}
+
 
 def read_waivers(path):
     waivers = {}
@@ -99,6 +102,8 @@ def builds(copy, row, log):
     else:
         command = ["slang", os.path.join(rtl, "pkg", "skr_pkg.sv"),
                    "-F", os.path.join(rtl, "common", "common.f")]
+        for dependency in UNIT_DEPS.get(row["unit"], []):
+            command += ["-F", os.path.join(rtl, dependency, dependency + ".f")]
         if os.path.exists(unit_list) and row["unit"] != "common":
             command += ["-F", unit_list]
     command += ["-F", os.path.join(rtl, "macros", "macros.f"), "-Wnone", "--error-limit", "0"]

@@ -22,7 +22,7 @@ ORIENT_PLUSARGS = +seed=$(ORIENT_SEED) +count=$(ORIENT_COUNT) +tries=$(ORIENT_TR
   +CASES=$(abspath dv/tests/cases)
 
 # A run passes when it exits 0 and its summary line counts no failure.
-orient_check = grep -q -E "^tb_skr_orient: [1-9][0-9]* passed, 0 failed" $(1) || (tail -20 $(1); exit 1)
+orient_check = grep -q -E "^tb_skr_orient: [1-9][0-9]* passed, 0 failed" $(1) || { tail -20 $(1); exit 1; }
 orient_report = grep -h -E "^tb_skr_orient: (read latency|[0-9]+ (drops|passed|to)|job queue)" $(1)
 
 .PHONY: test-orient test-orient-sim test-orient-verilator orient-force
@@ -34,7 +34,7 @@ test-orient-sim: orient-force
 	@mkdir -p $(ORIENT_BUILD_DIR)
 	@start=$$(date +%s); \
 	$(call sim_run,$(ORIENT_LIST),$(ORIENT_MODEL_SRCS),tb_skr_orient,$(ORIENT_SEED),$(ORIENT_PLUSARGS),$(ORIENT_BUILD_DIR)/sim.log) \
-	  || (tail -20 $(ORIENT_BUILD_DIR)/sim.log; exit 1); \
+	  || { tail -20 $(ORIENT_BUILD_DIR)/sim.log; exit 1; }; \
 	$(call orient_check,$(ORIENT_BUILD_DIR)/sim.log); \
 	$(call orient_report,$(ORIENT_BUILD_DIR)/sim.log); \
 	echo "test-orient-sim: passed in $$(( $$(date +%s) - start ))s"
@@ -50,14 +50,14 @@ $(ORIENT_VERILATOR_DIR)/Vtb_skr_orient: $(ORIENT_VERILATOR_DIR)/libskr_model.a o
 	$(ORIENT_VERILATOR) --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -j 2 \
 	  --top-module tb_skr_orient --Mdir $(ORIENT_VERILATOR_DIR) -o Vtb_skr_orient \
 	  -F $(ORIENT_LIST) $(abspath $<) > $(ORIENT_BUILD_DIR)/verilator_build.log 2>&1 \
-	  || (tail -20 $(ORIENT_BUILD_DIR)/verilator_build.log; exit 1)
+	  || { tail -20 $(ORIENT_BUILD_DIR)/verilator_build.log; exit 1; }
 
 test-orient-verilator: $(ORIENT_VERILATOR_DIR)/Vtb_skr_orient
 	@start=$$(date +%s); \
 	rm -f $(ORIENT_VERILATOR_DIR)/coverage.dat; \
 	(cd $(ORIENT_VERILATOR_DIR) && ./Vtb_skr_orient +verilator+seed+$(ORIENT_SEED) +verilator+rand+reset+2 \
 	  $(ORIENT_PLUSARGS)) > $(ORIENT_BUILD_DIR)/verilator.log 2>&1 \
-	  || (tail -20 $(ORIENT_BUILD_DIR)/verilator.log; exit 1); \
+	  || { tail -20 $(ORIENT_BUILD_DIR)/verilator.log; exit 1; }; \
 	$(call orient_check,$(ORIENT_BUILD_DIR)/verilator.log); \
 	$(call orient_report,$(ORIENT_BUILD_DIR)/verilator.log); \
 	$(ORIENT_VERILATOR_COVERAGE) --annotate $(ORIENT_VERILATOR_DIR)/annotated --annotate-all --annotate-min 1 \
