@@ -29,7 +29,7 @@ include dv/unit/desc/desc.mk
 include dv/dv.mk
 include dv/mutants/mutants.mk
 
-test: test-fetch test-filter test-detect test-arith test-recip test-refine test-orient test-desc test-top
+test: test-fetch test-filter test-detect test-arith test-recip test-refine test-orient test-desc test-top test-top-verilator
 
 perf: perf-front
 
