@@ -1,0 +1,74 @@
+# FRAME SEQUENCER UNIT TEST
+# From the repository root: make -f dv/unit/seq/seq.mk test-seq
+
+ifndef sim_run
+include tools/sim.mk
+endif
+
+SEQ_UNIT_DIR := dv/unit/seq
+SEQ_BUILD_DIR ?= $(or $(BUILD),build)/unit/seq
+SEQ_SEEDS ?= 1 2 3
+SEQ_FRAMES ?= 2000
+SEQ_LIST := $(SEQ_UNIT_DIR)/tb_skr_seq.f
+SEQ_VERILATOR ?= verilator
+SEQ_VERILATOR_COVERAGE ?= verilator_coverage
+SEQ_VERILATOR_DIR := $(SEQ_BUILD_DIR)/verilator
+SEQ_RTL := rtl/pkg/skr_pkg.sv rtl/seq/skr_cfg_check.sv rtl/seq/skr_seq.sv
+seq_plusargs = +seed=$(1) +frames=$(SEQ_FRAMES)
+
+# A run passes when it exits 0 and its summary line counts frames and no failure.
+seq_check = grep -q -E "^tb_skr_seq: [1-9][0-9]* passed, 0 failed" $(1) \
+  || { tail -30 $(1); echo "test-seq $(2): FAILED, see $(1)"; exit 1; }; \
+  grep -h -E "^tb_skr_seq: " $(1) | sed "s/^/$(2): /"
+
+.PHONY: test-seq test-seq-sim test-seq-verilator seq-force
+
+test-seq: test-seq-sim test-seq-verilator
+
+# SIMULATOR
+# Every seed runs from unknown flops. One more run starts every flop of the
+# sequencer at a random value, so a missing reset shows up as a failure.
+SEQ_SIM_RUNS := $(SEQ_SEEDS:%=four_state_%) random_start_$(firstword $(SEQ_SEEDS))
+seq_seed = $(lastword $(subst _, ,$(1)))
+seq_sim_flags = $(if $(filter random_start_%,$(1)),$(call sim_random_start,$(call seq_seed,$(1)),skr_seq))
+
+test-seq-sim: $(SEQ_SIM_RUNS:%=$(SEQ_BUILD_DIR)/sim/%.pass)
+
+$(SEQ_BUILD_DIR)/sim/%.pass: seq-force
+	@mkdir -p $(@D)
+	@rm -f $@
+	@start=$$(date +%s); status=0; \
+	$(call sim_run,$(SEQ_LIST),$(call seq_sim_flags,$*),tb_skr_seq,$(call seq_seed,$*),$(call seq_plusargs,$(call seq_seed,$*)),$(@D)/$*.log) \
+	  || status=$$?; \
+	echo "test-seq-sim $*: exit $$status after $$(( $$(date +%s) - start ))s"; \
+	test $$status -eq 0 || { tail -30 $(@D)/$*.log; exit 1; }
+	@$(call seq_check,$(@D)/$*.log,simulator $*)
+	@touch $@
+
+# VERILATOR
+# Each seed writes its line coverage to a file of its own, merged afterwards.
+$(SEQ_VERILATOR_DIR)/obj/Vtb_skr_seq: $(SEQ_RTL) $(SEQ_UNIT_DIR)/tb_skr_seq.sv $(SEQ_LIST)
+	@mkdir -p $(@D)
+	@echo "building the Verilator model of tb_skr_seq"
+	@$(SEQ_VERILATOR) --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	  --top-module tb_skr_seq --Mdir $(@D) -o Vtb_skr_seq -F $(SEQ_LIST) \
+	  > $(SEQ_VERILATOR_DIR)/build.log 2>&1 || { tail -30 $(SEQ_VERILATOR_DIR)/build.log; exit 1; }
+
+test-seq-verilator: $(SEQ_VERILATOR_DIR)/obj/Vtb_skr_seq
+	@for seed in $(SEQ_SEEDS); do \
+	  log=$(SEQ_VERILATOR_DIR)/seed$$seed.log; \
+	  start=$$(date +%s); status=0; \
+	  $< +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    +verilator+coverage+file+$(SEQ_VERILATOR_DIR)/coverage$$seed.dat $(call seq_plusargs,$$seed) \
+	    > $$log 2>&1 || status=$$?; \
+	  echo "test-seq-verilator seed $$seed: exit $$status after $$(( $$(date +%s) - start ))s"; \
+	  test $$status -eq 0 || { tail -30 $$log; exit 1; }; \
+	  $(call seq_check,$$log,verilator seed $$seed); \
+	done
+	@$(SEQ_VERILATOR_COVERAGE) --annotate $(SEQ_VERILATOR_DIR)/annotated --annotate-all --annotate-min 1 \
+	  $(SEQ_VERILATOR_DIR)/coverage*.dat > $(SEQ_VERILATOR_DIR)/coverage.txt 2>&1; \
+	for file in $(SEQ_VERILATOR_DIR)/annotated/skr_seq.sv $(SEQ_VERILATOR_DIR)/annotated/skr_cfg_check.sv; do \
+	  test -f $$file && echo "line coverage $$(basename $$file): $$(grep -c '^%' $$file) lines with a point never reached"; \
+	done; true
+
+seq-force:
