@@ -180,9 +180,30 @@ search, which keeps the responses that cannot be refused safe under any
 output stall. It emits one job per peak and pulses ``o_drop_no_peak`` for a
 keypoint without one.
 
-In the present build the refiner, reciprocal, arithmetic units and the
-orientation unit have testbenches of their own against the model, and the
-top does not instantiate them yet.
+``skr_window`` stores G1, G2 and G3 of the running octave as 2x2 quads, one
+192-bit word a quad holding all three levels, in 16 one-port banks. Its
+stored-row counter is 16 bits wide, wraps, and is compared by signed 16-bit
+difference. Row y of a stripe is stored at counter value B + y, where B is
+the smallest multiple of 32 at or above the first unused value (0 after
+reset), and ``o_first_row`` gives B from the stripe's first pair on. An
+odd-height stripe also uses B + H_o for the copy of its last row.
+``o_newest_row`` is the odd row of the newest row pair whose quads are all
+in the banks, and a requester may read rows up to it. A requester marks
+each keypoint with B when it is detected and gives B with every request on
+``i_desc_first_row`` or ``i_ori_first_row``, because rows of two or three
+stripes can sit in the window together. Storing the pair that holds row n
+overwrites rows n - 80 and n - 79, so ``o_freeze_req`` is raised from a
+flop whenever one of the next four pairs the front can still deliver would
+overwrite a row at or after ``i_oldest_row``. A response leaves 11 clocks
+after its request, plus a clock for each clock the bank stage waits, and
+responses keep request order. A read held at the bank stage still reads the
+banks it wanted and drops the data, which keeps the hold off the RAM
+address and enable paths.
+
+In the present build the refiner, reciprocal, arithmetic units, the
+orientation unit, the descriptor unit and the window memory have
+testbenches of their own against the model, and the top does not
+instantiate them yet.
 
 Sequencer and registers
 -----------------------
