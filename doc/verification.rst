@@ -40,61 +40,76 @@ Model checks
 Test plan
 ---------
 
-Tests that exist are listed by their name in the test list. Tests marked
-"planned" belong to units that are not in the build yet.
+Tests that exist are named by their make target or by their name in the
+top-level list of ``dv/dv.mk``. Tests marked "planned" wait for parts that
+are not in the build yet.
 
 .. list-table::
    :header-rows: 1
 
    * - test
      - what it checks
-   * - filter bank unit test
-     - every sample of every scale exactly against an integer reference
-       and within one LSB of SciPy, over random, flat, impulse and
-       full-range images, random kernels and the identity kernel, random
-       bubbles and freezes, narrow last stripes
-   * - single-octave frames
-     - 64x64 to 1024x256, 8-bit and 10-bit, several stripe widths, random
-       latency and backpressure, every record and counter
-   * - stripe widths
-     - the same scene at every legal stripe width gives the same record
-       set and the same order within each stripe
-   * - several candidates in one clock
-     - a maximum and a minimum side by side on one row, against the model
-   * - registers
-     - reset values, unmapped addresses, byte strobes, staged against live,
-       W1C with set winning, each configuration check code, held start and
-       overrun, read index range
-   * - reset in traffic
-     - reset in the middle of a frame, then an APB access in the first
-       clock after reset and a clean frame
-   * - front throughput
-     - pixels per clock of the filter bank over a 1024x256 pass, at least
-       1.9
-   * - planned: refiner unit test
-     - random and directed snapshots exactly against the model, zero and
-       near-singular Hessians, relocation in each axis and out of the
-       level range, unstable fits, values on each side of the contrast
-       and edge limits
-   * - planned: orientation and descriptor tests
-     - plateau and flat histograms, gradients on a bin boundary, a flat
-       frame with every gradient zero, descriptors exactly against the
-       model
-   * - planned: selection
-     - tile cap, budget against the model, a strong keypoint late in a busy
-       tile with the budget on, a dense scene across a short last tile row
-       at a stripe turnaround
-   * - planned: octaves
-     - four octaves on 64x64, an odd last octave (1920x1080 scaled), the
-       decimated base in memory against the model
-   * - planned: ring and stop
-     - ring wrap and 4 KB crossings, four orientation peaks with the ring
-       one record from full, a ring that shrinks, a held start with a new
-       ring, abort and SLVERR/DECERR in the middle of a record and of a
-       pass, abort with a held start
-   * - planned: throughput
-     - clocks per keypoint on a keypoint-bound 1024x256 pass, clocks per
-       record on a budget-bound scene
+   * - ``test-filter``
+     - every sample of every scale exactly against an integer reference and
+       the C model and within one LSB of SciPy, over random, flat, impulse
+       and full-range images, random kernels and the identity kernel,
+       random bubbles and freezes, narrow last stripes
+   * - ``test-detect``
+     - candidate snapshots in order against an independent reference, up to
+       four candidates in one pair, same-level pairs, a full queue, bubbles
+       and freezes, and a proof that no candidate leaves capture unwritten
+   * - ``test-fetch``
+     - the FIFO and RAM wrappers, stripe reads of all three formats with
+       edge replication, 4 KB crossings and errors, the ring writer's full,
+       split, error and rewind rules, and the base writer
+   * - ``test-seq``
+     - pass and stripe sequencing, the stop path order (stop, flush,
+       rewind, done), held starts, overruns and cancellation, over 2,000
+       random frames
+   * - ``test-recip``, ``test-refine``
+     - the reciprocal and every refiner outcome and field exactly against
+       the model, zero and near-singular Hessians, relocation in each axis,
+       unstable fits, both sides of the contrast and edge limits
+   * - ``test-arith``
+     - both CORDIC modes and the reciprocal square root exactly against the
+       model over their whole input ranges
+   * - ``test-window``
+     - every bilinear sample against the specification's formula, clamped
+       and repeated points, odd-height stripes, the retention freeze and
+       read throughput with writes streaming
+   * - ``test-orient``, ``test-desc``
+     - orientation jobs and whole records exactly against the model, with
+       plateaus, flat frames, border keypoints, rotated lattices and every
+       kind of stall
+   * - ``frame_*``
+     - 64x64 to 1024x256, 8-bit and 10-bit, stripe widths 64 to 512 with
+       narrow last stripes, calm to harsh bus traffic, a ring that wraps and
+       one that fills, two octaves with the base buffer checked, the build
+       without the descriptor, every record and counter against the model
+   * - ``frame_border_w64`` to ``frame_border_w512``
+     - one scene at every legal stripe width against the model's order
+   * - ``frame_adjacent_128x64_s64``, ``_s128``
+     - a maximum and a minimum in one clock, against the model
+   * - ``regs``
+     - reset values, unmapped addresses, byte lanes of every writable
+       register, read-only writes, W1C, every configuration check code, the
+       read index range
+   * - ``staged``
+     - staged registers during a frame, held start and overrun, a new ring
+       waiting with ``DRAIN_WAIT``, an abort of a waiting start
+   * - ``reset``
+     - reset in mid-traffic, an APB read in the first clock after reset, a
+       clean frame after it
+   * - ``stop_*``
+     - abort, abort with a held start, SLVERR, DECERR and a wrong ID on
+       reads and writes, an error on the second burst of a split record,
+       an abort with a full candidate queue, each followed by a clean frame
+   * - ``make perf``
+     - pixels per clock of the filter bank over a 1024x256 pass
+   * - planned
+     - the keypoint path at the top, tile cap and budget against the model,
+       clocks per keypoint, four octaves and an odd last octave, four
+       orientation peaks with the ring one record from full
 
 Cover points
 ------------
