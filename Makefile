@@ -28,10 +28,11 @@ include dv/unit/orient/orient.mk
 include dv/unit/desc/desc.mk
 include dv/unit/seq/seq.mk
 include dv/unit/window/window.mk
+include dv/unit/select/select.mk
 include dv/dv.mk
 include dv/mutants/mutants.mk
 
-test: test-fetch test-filter test-detect test-arith test-recip test-refine test-orient test-desc test-seq test-window test-top test-top-verilator
+test: test-fetch test-filter test-detect test-arith test-recip test-refine test-orient test-desc test-seq test-window test-select test-top test-top-verilator
 
 perf: perf-front
 

@@ -1,0 +1,6 @@
+-F ../../../rtl/macros/macros.f
+../../../rtl/pkg/skr_pkg.sv
+-F ../../../rtl/common/common.f
+-F ../../../rtl/select/select.f
+tb_skr_select_bench.sv
+tb_skr_select.sv

@@ -1,0 +1,64 @@
+// Keypoint selector with and without the budget, each build against its own reference.
+module tb_skr_select;
+
+  localparam longint TIMEOUT_CLOCKS = 20_000_000;
+
+  logic clk;
+  logic rst_n;
+  logic done_on;
+  logic done_off;
+  int   passed_on;
+  int   failed_on;
+  int   passed_off;
+  int   failed_off;
+
+  tb_skr_select_bench #(
+      .BUDGET_EN(1'b1),
+      .NAME     ("budget build")
+  ) u_budget (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done_on),
+      .o_passed(passed_on),
+      .o_failed(failed_on)
+  );
+
+  tb_skr_select_bench #(
+      .BUDGET_EN(1'b0),
+      .NAME     ("cap-only build")
+  ) u_cap (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done_off),
+      .o_passed(passed_off),
+      .o_failed(failed_off)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    longint clocks;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    clocks = 0;
+    while (!(done_on && done_off) && clocks < TIMEOUT_CLOCKS) begin
+      @(posedge clk);
+      clocks++;
+    end
+    if (!(done_on && done_off)) begin
+      $display("tb_skr_select: timeout after %0d clocks", clocks);
+      $display("tb_skr_select: %0d passed, %0d failed", passed_on + passed_off,
+               failed_on + failed_off + 1);
+      $fatal(1, "tb_skr_select: timeout");
+    end
+    $display("tb_skr_select: %0d passed, %0d failed", passed_on + passed_off,
+             failed_on + failed_off);
+    if (failed_on + failed_off != 0) $fatal(1, "tb_skr_select: failures");
+    $finish;
+  end
+
+endmodule
