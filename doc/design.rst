@@ -180,6 +180,19 @@ search, which keeps the responses that cannot be refused safe under any
 output stall. It emits one job per peak and pulses ``o_drop_no_peak`` for a
 keypoint without one.
 
+``skr_select`` takes accepted keypoints in detection order and decides
+before the keypoint queue, so the queue holds kept keypoints only. With the
+budget off it keeps the first 16 of each tile and releases them four clocks
+later. With the budget N on it keeps at most N keypoints a tile for up to
+three tile rows in flight, evicting the weakest kept one when a new one
+beats it, and releases a tile row, one keypoint a clock in detection order
+through a comparator tree over the eight tile heads, once ``i_rows_done``
+covers the row's last octave row or ``i_flush`` ends the stripe or pass.
+``i_rows_done`` covers the keypoints taken up to the same clock and must
+come to cover every row whose keypoints are all taken without waiting for a
+later keypoint. A flush is given at the end of every stripe and pass.
+``BUDGET`` must hold while the selector is busy.
+
 ``skr_window`` stores G1, G2 and G3 of the running octave as 2x2 quads, one
 192-bit word a quad holding all three levels, in 16 one-port banks. Its
 stored-row counter is 16 bits wide, wraps, and is compared by signed 16-bit
@@ -201,9 +214,8 @@ banks it wanted and drops the data, which keeps the hold off the RAM
 address and enable paths.
 
 In the present build the refiner, reciprocal, arithmetic units, the
-orientation unit, the descriptor unit and the window memory have
-testbenches of their own against the model, and the top does not
-instantiate them yet.
+orientation unit, the descriptor unit, the window memory and the selector
+have testbenches of their own.
 
 Sequencer and registers
 -----------------------
