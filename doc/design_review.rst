@@ -85,8 +85,9 @@ for none) and the test or run that covers it. A cover entry marked
      - serious
      - Indices are cleared when the ring changes at frame start. A read
        index write at or above the size is ignored and flagged.
-     - ``regs`` (read index range), ``staged`` (a new ring begins from
-       indices of 0) and the testbench check of every record address
+     - ``regs`` (read index range), ``staged`` and ``ring_shrink`` (a new
+       ring begins from indices of 0) and the testbench check of every
+       record address
    * - 8
      - Abort between the two bursts of a record split at 4 KB leaves the
        visible index stuck. SLVERR on record 28 and OKAY on 29 could let
@@ -95,9 +96,9 @@ for none) and the test or run that covers it. A cover entry marked
      - A record's bursts are atomic. At the end of a stopped frame the
        issued index returns to the visible index and later records are
        counted as error drops.
-     - ``stop_write``, ``stop_write_split`` (SLVERR on the second burst of
-       a record split at 4 KB), ``stop_write_decerr``; planned: an abort
-       between the two bursts of a record
+     - ``abort_mid_record`` (an abort between the two bursts of a record
+       split at 4 KB), ``stop_write``, ``stop_write_split`` (SLVERR on the
+       second burst), ``stop_write_decerr``
    * - 9
      - A relocated centre with H = 0 passed a strict ``<`` singularity test
        and reached the reciprocal with a zero input.
@@ -175,5 +176,6 @@ for none) and the test or run that covers it. A cover entry marked
      - serious
      - A changed ring begins from indices of 0, and the index range check
        applies only when the ring is unchanged.
-     - ``staged`` (a new ring begins from indices of 0); planned: a
-       directed shrink from 8,192 to 4,096 records
+     - ``ring_shrink`` (8,192 to 4,096 records with both indices at 6,432)
+       and ``ring_shrink_wait`` (the same start waiting with ``DRAIN_WAIT``
+       until the host drains)

@@ -104,12 +104,25 @@ are not in the build yet.
      - abort, abort with a held start, SLVERR, DECERR and a wrong ID on
        reads and writes, an error on the second burst of a split record,
        an abort with a full candidate queue, each followed by a clean frame
+   * - ``ring_shrink``, ``ring_shrink_wait``
+     - a ring that shrinks below the indices of the last frame, begun at
+       once after a drain and held with ``DRAIN_WAIT`` without one
+   * - ``abort_mid_record``
+     - an abort between the two bursts of a record split at 4 KB, whose
+       second burst must still go out
+   * - ``meet_done_w1c``, ``meet_ring_rd``
+     - a W1C of ``DONE`` in the clock it is set (the bit stays set), and a
+       read-index write in the clock of a record's address handshake. The
+       issue decision itself is internal and cannot be timed from the
+       ports, so the second test only shows the decision is not taken at
+       or after the address handshake
    * - ``make perf``
      - pixels per clock of the filter bank over a 1024x256 pass
    * - planned
      - the keypoint path at the top, tile cap and budget against the model,
        clocks per keypoint, four octaves and an odd last octave, four
-       orientation peaks with the ring one record from full
+       orientation peaks with the ring one record from full, a register
+       write in the clock a frame begins
 
 Cover points
 ------------

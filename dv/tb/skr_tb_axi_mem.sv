@@ -59,6 +59,13 @@ module skr_tb_axi_mem
   longint write_error_high = 0;
   logic [1:0] write_error_resp = AXI_RESP_SLVERR;
 
+  // HELD TRANSFERS
+  longint aw_stall_addr = -1;  // AWREADY drops after a handshake at this address
+  bit aw_stalled = 0;  // and stays low until the test clears this
+  int unsigned response_hold = 0;  // write response n (1 first) waits for response_release
+  bit response_release = 0;
+  bit response_waiting = 0;  // the held response is next in line
+
   // STATISTICS
   longint cycle = 0;
   int unsigned read_bursts = 0;
@@ -68,6 +75,7 @@ module skr_tb_axi_mem
   longint last_r_cycle = -1;
   int unsigned read_errors_sent = 0;
   int unsigned write_errors_sent = 0;
+  int unsigned responses_sent = 0;
 
   burst_t read_queue[$];
   burst_t write_queue[$];
@@ -95,12 +103,14 @@ module skr_tb_axi_mem
     read_beats = 0;
     first_ar_cycle = -1;
     last_r_cycle = -1;
+    responses_sent = 0;
   endfunction
 
   always @(posedge i_clk) begin
     burst_t burst;
     int unsigned words[4];
     logic [AXI_DATA_W-1:0] data;
+    bit held;
 
     cycle++;
     if (!i_rst_n) begin
@@ -115,6 +125,7 @@ module skr_tb_axi_mem
       o_awready <= 0;
       o_wready  <= 0;
       o_bvalid  <= 0;
+      aw_stalled = 0;
     end else begin
 
       // READ ADDRESS
@@ -168,6 +179,7 @@ module skr_tb_axi_mem
       // WRITE ADDRESS AND DATA
       if (o_awready && i_awvalid) begin
         write_bursts++;
+        if (longint'(i_awaddr) == aw_stall_addr) aw_stalled = 1;
         burst.addr = longint'(i_awaddr);
         burst.len  = int'(i_awlen);
         burst.id   = i_awid;
@@ -180,7 +192,7 @@ module skr_tb_axi_mem
         write_queue.push_back(burst);
       end
       if (o_wready && i_wvalid) data_queue.push_back('{data: i_wdata, strb: i_wstrb});
-      o_awready <= write_queue.size() < 32 && chance(traffic.ready_percent);
+      o_awready <= !aw_stalled && write_queue.size() < 32 && chance(traffic.ready_percent);
       o_wready  <= data_queue.size() < 64 && chance(traffic.ready_percent);
 
       // A failed burst leaves memory untouched.
@@ -202,11 +214,18 @@ module skr_tb_axi_mem
       end
 
       // WRITE RESPONSE
-      if (o_bvalid && i_bready) void'(response_queue.pop_front());
+      if (o_bvalid && i_bready) begin
+        void'(response_queue.pop_front());
+        responses_sent++;
+      end
       if (!o_bvalid || i_bready) begin
-        if (response_queue.size() > 0 && response_queue[0].due <= cycle && !chance(
+        // A released response goes out at once, so its clock is known.
+        held = response_hold == responses_sent + 1;
+        response_waiting = held && !response_release && response_queue.size() > 0;
+        if (response_queue.size() > 0 && (held ? response_release :
+            response_queue[0].due <= cycle && !chance(
                 traffic.gap_percent
-            )) begin
+            ))) begin
           o_bvalid <= 1;
           o_bid <= response_queue[0].id;
           o_bresp <= response_queue[0].resp;

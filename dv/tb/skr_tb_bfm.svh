@@ -45,11 +45,24 @@ initial
     ticket  = skr_tb_apb::served;
     waits   = 0;
 
-    if (request.kind != APB_ACCESS) begin
+    if (request.kind == APB_RESET || request.kind == APB_RESET_ACCESS) begin
       @(posedge clk);
       rst_n <= 0;
       repeat (request.clocks) @(posedge clk);
       rst_n <= 1;
+    end else if (request.kind == APB_TIMED) begin
+      // Falling edges see a settled cycle count. The setup phase goes out
+      // after the rising edge two before the target.
+      @(negedge clk);
+      if (cycle > request.clocks - 3)
+        check(0, $sformatf(
+              "APB access at 0x%03h asked for edge %0d at cycle %0d",
+              request.addr,
+              request.clocks,
+              cycle
+              ));
+      while (cycle < request.clocks - 3) @(negedge clk);
+      @(posedge clk);
     end else begin
       @(posedge clk);
     end
@@ -70,7 +83,7 @@ initial
         waits++;
         @(posedge clk);
       end
-      if (request.kind == APB_ACCESS)
+      if (request.kind != APB_RESET_ACCESS)
         check(waits == 0, $sformatf("APB access at 0x%03h took %0d wait states", request.addr, waits
               ));
       skr_tb_apb::read_data[ticket] = prdata;

@@ -112,7 +112,8 @@ package skr_tb_pkg;
   typedef enum {
     APB_ACCESS,
     APB_RESET,
-    APB_RESET_ACCESS  // access phase in the first clock after reset
+    APB_RESET_ACCESS,  // access phase in the first clock after reset
+    APB_TIMED  // access phase at the rising edge that brings cycle to clocks
   } apb_kind_e;
 
   typedef struct {

@@ -315,6 +315,9 @@ function automatic void set_traffic(string name);
     u_mem.traffic = '{ready_percent: 35, latency_min: 1, latency_max: 90, gap_percent: 50};
     "perf":
     u_mem.traffic = '{ready_percent: 100, latency_min: 12, latency_max: 40, gap_percent: 0};
+    // no random choice at all, so two frames of one scene keep the same timing
+    "steady":
+    u_mem.traffic = '{ready_percent: 100, latency_min: 4, latency_max: 4, gap_percent: 0};
     default:
     u_mem.traffic = '{ready_percent: 70, latency_min: 1, latency_max: 30, gap_percent: 20};
   endcase
@@ -948,6 +951,8 @@ task automatic test_stop();
   check_clean_end(count);
 endtask
 
+`include "skr_tb_ring_tests.svh"
+
 // MAIN
 initial begin
   int seed;
@@ -975,13 +980,17 @@ initial begin
   reset_engine(5);
 
   case (test_name)
-    "frame":  test_frame();
-    "regs":   test_regs();
+    "frame": test_frame();
+    "regs": test_regs();
     "staged": test_staged();
-    "reset":  test_reset();
-    "stop":   test_stop();
-    "perf":   test_perf();
-    default:  check(0, {"unknown test ", test_name});
+    "reset": test_reset();
+    "stop": test_stop();
+    "perf": test_perf();
+    "ring_shrink": test_ring_shrink();
+    "abort_mid_record": test_abort_mid_record();
+    "meet_done": test_meet_done();
+    "meet_ring_rd": test_meet_ring_rd();
+    default: check(0, {"unknown test ", test_name});
   endcase
   repeat (20) @(posedge clk);
   finish_run();
