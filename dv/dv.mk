@@ -20,7 +20,9 @@ TOP_TESTS := regs staged reset \
   frame_adjacent_128x64_s128 frame_cloud_1024x256 frame_cloud10_1024x256 frame_dense_ring_full \
   frame_noise_128x128_octaves2 frame_adjacent_128x64_header \
   stop_abort stop_abort_held stop_read stop_read_decerr stop_read_id stop_write stop_write_split \
-  stop_write_decerr stop_abort_dense $(TOP_WIDTH_TESTS)
+  stop_write_decerr stop_abort_dense abort_mid_record ring_shrink ring_shrink_wait meet_done_w1c \
+  meet_ring_rd frame_dense_budget4 frame_dense1024_budget4 frame_mixed_budget4_octaves2 \
+  $(TOP_WIDTH_TESTS)
 
 TOP_ARGS.regs := +TEST=regs
 TOP_ARGS.staged := +TEST=staged
@@ -53,9 +55,23 @@ TOP_ARGS.stop_write_decerr := +TEST=stop +STOP=decerr_write
 # An abort while the candidate queue is full and the write channel is slow.
 TOP_ARGS.stop_abort_dense := +TEST=stop +STOP=abort +STOP_SCENE=dense_1024x256 \
   +STOP_SETTINGS=low_contrast +STOP_TRAFFIC=harsh
+# Ring and stop cases that the design review asked for.
+TOP_ARGS.abort_mid_record := +TEST=abort_mid_record
+TOP_ARGS.ring_shrink := +TEST=ring_shrink
+TOP_ARGS.ring_shrink_wait := +TEST=ring_shrink +NO_DRAIN
+TOP_ARGS.meet_done_w1c := +TEST=meet_done
+TOP_ARGS.meet_ring_rd := +TEST=meet_ring_rd
+# The budget selector against the model, on dense tiles.
+TOP_ARGS.frame_dense_budget4 := +TEST=frame +SCENE=dense_128x64 +SETTINGS=budget4 +OCTAVES=1 \
+  +STRIPE=64
+TOP_ARGS.frame_dense1024_budget4 := +TEST=frame +SCENE=dense_1024x256 +SETTINGS=budget4 \
+  +OCTAVES=2 +STRIPE=256 +TRAFFIC=harsh
+TOP_ARGS.frame_mixed_budget4_octaves2 := +TEST=frame +SCENE=mixed_256x256 +SETTINGS=budget4 \
+  +OCTAVES=2 +STRIPE=128
 TOP_ARGS.perf := +TEST=perf
 
-top_plusargs = +CASES=$(TOP_CASES) +SEED=$(TOP_SEED) $(TOP_ARGS.$(1))
+# Every test expects the full records of the keypoint path.
+top_plusargs = +CASES=$(TOP_CASES) +SEED=$(TOP_SEED) +FULL_RECORDS $(TOP_ARGS.$(1))
 
 # These tests start from unknown flops, the rest from random ones.
 TOP_FOUR_STATE := regs reset frame_checker_64x64 frame_adjacent_128x64_s64
