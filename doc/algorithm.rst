@@ -239,8 +239,8 @@ An accepted keypoint of octave o gets these header fields::
     level = k_f
     response = resp
 
-``MINIMUM`` is set when the detected D_k(x, y) is negative. ``CANDIDATE``
-is 0 in every keypoint record.
+``MINIMUM`` is set when the detected D_k(x, y) is negative. Flag bit 0 is 0
+in every record.
 
 Keypoint selection
 ------------------

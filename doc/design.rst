@@ -28,9 +28,24 @@ Units and folders
    * - ``rtl/detect``
      - ``skr_detect`` (DoG rows, extremum window, snapshots),
        ``skr_cand_queue``
+   * - ``rtl/refine``
+     - ``skr_refine``, ``skr_recip`` and the generated constant tables
+   * - ``rtl/arith``
+     - ``skr_cordic_vector``, ``skr_cordic_rotate``, ``skr_rsqrt``
+   * - ``rtl/select``
+     - ``skr_select`` (tile cap and budget)
+   * - ``rtl/window``
+     - ``skr_window`` (window memory)
+   * - ``rtl/orient``
+     - ``skr_orient``
+   * - ``rtl/desc``
+     - ``skr_desc``
    * - ``rtl/seq``
      - ``skr_seq`` (passes and stripes), ``skr_regs`` (APB4 register file
-       and counters), ``skr_freeze``, ``skr_cand_record``
+       and counters), ``skr_freeze``, ``skr_cand_rows`` (stripe bases and
+       rows of queued candidates), ``skr_kp_queue``, ``skr_select_ctrl``,
+       ``skr_row_retain`` (the window's retention row), ``skr_kp_record``
+       (header-only records)
    * - ``rtl/top``
      - ``skr_sift``
 
@@ -128,9 +143,6 @@ onto AW and W with one AWID. It keeps the owner of every issued burst in a
 FIFO and routes each B response to it, so B responses return in issue
 order. A burst's W beats follow its AW.
 
-In the present build ``skr_cand_record`` turns each candidate at the queue
-head into a candidate record as the interface specification describes.
-
 Keypoint path
 -------------
 
@@ -138,7 +150,7 @@ The refiner hands accepted keypoints (``keypoint_t``) to the keypoint queue
 and from there, in detection order, to the orientation unit. The
 orientation unit hands one ``ori_job_t`` per peak, in ascending bin order,
 to the descriptor unit, which builds the record. In the build without the
-descriptor the orientation job goes straight to the record formatter.
+descriptor the orientation job goes straight to the header-only formatter ``skr_kp_record``.
 
 The window memory serves the lattice reads of both units through one port
 per requester with valid/ready requests (``win_req_t``: the level and four
@@ -213,9 +225,29 @@ responses keep request order. A read held at the bank stage still reads the
 banks it wanted and drops the data, which keeps the hold off the RAM
 address and enable paths.
 
-In the present build the refiner, reciprocal, arithmetic units, the
-orientation unit, the descriptor unit, the window memory and the selector
-have testbenches of their own.
+The refiner, reciprocal, arithmetic units, the orientation unit, the
+descriptor unit, the window memory and the selector have testbenches of
+their own as well as the top-level tests.
+
+In the top, ``skr_cand_rows`` records the stripe's first stored row B at
+each candidate and carries it through the candidate queue and the refiner,
+and the keypoint queue stores it with each keypoint. The orientation unit,
+the descriptor and the selector each hold keypoints of one stripe at a
+time, so a keypoint of the next stripe waits until the unit is empty, which
+stalls only at stripe ends. With the budget off, ``skr_kp_queue`` applies
+the tile cap. With it on, ``skr_select`` sits in front of the queue, whose
+cap is off, and ``skr_select_ctrl`` gives it ``i_rows_done`` (the stored
+rows minus 8, or the whole stripe once its last row is stored, never past
+the oldest unresolved candidate) and one flush a stripe. The queue releases
+its head to the orientation unit once ``o_newest_row`` is at or above
+B + min(y + 34, H - 1). ``skr_row_retain`` gives the window's
+``i_oldest_row`` from the oldest unfinished item (a job in the descriptor or
+formatter, the orientation unit's head, the queue head, the selector's
+oldest held tile row, the candidate in the refiner or at the queue head) as
+B + max(y - 34, 0), or the newest stored row less 48 when nothing is
+pending, and never below the newest row less 79, the lowest still stored.
+The front freeze has three requesters: the detector, the base writer and
+the window memory.
 
 Sequencer and registers
 -----------------------
@@ -225,7 +257,13 @@ counters, and captures the staged set into ``frame_cfg_t`` on the sequencer's
 ``begin`` pulse. ``skr_seq`` owns the pending start, the ring rule, the
 configuration checks, the passes and the stripes, the stop path and the
 end of frame. A pass ends when the fetcher, filter bank, detector, candidate
-queue, record path, base writer and ring writer are all idle.
+queue, refiner, selector, keypoint queue, window memory, orientation unit,
+descriptor or header formatter, base writer and ring writer are all idle.
+After a stop the sequencer waits for the bus units alone, then holds the
+reset of the front and keypoint units for two clocks (one clock from a flop
+is already released when assertions sample ``disable iff``), waits for
+every unit to be idle, and only then sends the rewind pulse to the ring
+writer, so records that reach it during the stop are counted.
 
 RAM wrappers
 ------------

@@ -26,7 +26,9 @@ for none) and the test or run that covers it. A cover entry marked
      - The last row of an odd-height stripe is stored with the missing quad
        row copied from it, which matches the clamp rule. Every stripe's
        first stored row has an even counter value.
-     - planned: ``odd_last_octave``
+     - ``test-window`` (odd-height stripes of octave 3 of 1024x216, the
+       copied row completing the stripe); planned: an odd last octave at the
+       top level
    * - 2
      - 4K octave 2 with w_s = 512. With the stored-row counter running on
        across stripes, 44 rows can cover two tile rows of one stripe and one
@@ -36,7 +38,9 @@ for none) and the test or run that covers it. A cover entry marked
        takes the next multiple of 32 on the counter. 44 counter values then
        touch at most three tile rows, 384 entries. An assertion checks the
        bound.
-     - planned: ``dense_turnaround`` and the queue-bound assertion
+     - the queue-bound assertion of ``skr_kp_queue`` in every top-level
+       test, ``frame_dense1024_budget4``; planned: a short last tile row at a
+       stripe turnaround
    * - 3
      - Budget N = 4 with 32 keypoints per tile. Orientation and descriptor
        work on keypoints that are later discarded cost about 387 clocks
@@ -45,8 +49,9 @@ for none) and the test or run that covers it. A cover entry marked
      - The budget selects keypoints before orientation. A keypoint waits at
        the head of the queue until its tile is complete, which the 32-row
        tile allows inside the 80-row window.
-     - planned: ``budget`` against the model, clocks per record on a
-       budget-bound scene
+     - ``frame_dense_budget4``, ``frame_dense1024_budget4``,
+       ``frame_mixed_budget4_octaves2`` against the model, ``test-select``;
+       planned: clocks per record on a budget-bound scene
    * - 4
      - A 128x64 frame with A at (100, 10) and B at (20, 40). w_s = 64
        writes B then A, w_s = 128 writes A then B, so with one free ring
@@ -58,7 +63,7 @@ for none) and the test or run that covers it. A cover entry marked
        host's timing in any case. The interface specification states the
        order.
      - ``frame_border_w64`` to ``frame_border_w512`` (one scene at every
-       legal width against the model's order, candidate records) and the
+       legal width against the model's order) and the
        model's own check that the record sets agree over widths
    * - 5
      - After smoothing h[8] = h[9] = maximum. No bin is a strict maximum,
@@ -69,7 +74,8 @@ for none) and the test or run that covers it. A cover entry marked
        maximum, so a plateau gives one peak at its first bin and the
        parabola gives its midpoint. No peak at all is a counted drop.
      - ``test-orient`` (plateaus, a flat frame, no-peak drops against the
-       model); planned: the counter identity at the top level
+       model) and the counter identities checked in every top-level frame
+       test
    * - 6
      - Every read took a 4 x 4 quad block from all 16 banks while a row
        pair needs 222 write clocks in 4 banks, so reads got 64% of clocks
@@ -78,7 +84,8 @@ for none) and the test or run that covers it. A cover entry marked
      - Quads map to bank (qx + 4 qy) mod 16. Reads enable only the banks
        their footprint needs, and writes wait in per-bank queues for banks
        the read leaves idle.
-     - planned: ``perf_keypoint``
+     - ``test-window`` (0.998 reads a clock with writes streaming);
+       planned: clocks per keypoint on a keypoint-bound pass
    * - 7
      - A ring of 1,024 ends a frame at index 900, then a ring of 256 is
        staged and started. Every record lands outside the new ring.
@@ -140,7 +147,8 @@ for none) and the test or run that covers it. A cover entry marked
      - With the budget on, every accepted keypoint of the tile competes and
        the tile cap does not apply. It bounds the queue only with the
        budget off.
-     - planned: ``budget_strong_late`` against the model
+     - ``test-select`` (a tile whose strongest keypoints come last) and the
+       budget frame tests against the model
    * - 14
      - A held start with a new ring clears both indices as soon as the
        running frame ends, before the host has read that frame's final

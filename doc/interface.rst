@@ -567,8 +567,8 @@ fields are little-endian.
      - index of the orientation peak within the keypoint, 0 first
    * - 15
      - ``flags``
-     - bit 0 ``CANDIDATE``, bit 1 ``MINIMUM``, bit 2 ``RELOCATED``, bit 3
-       ``NO_DESC``, bits 7:4 zero
+     - bit 1 ``MINIMUM``, bit 2 ``RELOCATED``, bit 3 ``NO_DESC``, bits 0
+       and 7:4 zero
    * - 16 to 143
      - descriptor
      - 128 bytes, element (4 row + column) 8 + bin of the 4 x 4 x 8
@@ -579,19 +579,6 @@ y = y_o 2^o, because octave pixel i lies on frame pixel i 2^o. The
 scale in frame pixels is 1.6 2^(s/3) 2^o. ``MINIMUM`` marks a keypoint
 whose extremum is a minimum. ``RELOCATED`` marks one whose fit moved once.
 ``NO_DESC`` is set in every record of the build without the descriptor.
-
-Candidate records
-~~~~~~~~~~~~~~~~~
-
-In the present build the refiner, orientation and descriptor units are not
-yet in the path, and every detector candidate is written as a record with
-``CANDIDATE`` set. Its ``x`` and ``y`` are the integer candidate position
-in octave-0 pixels, ``octave`` and ``level`` are those of the detection,
-``response`` is the DoG value at the centre shifted left by 6, ``MINIMUM``
-is set for a negative value and ``NO_DESC`` as in every record of the
-build. Every other field and every descriptor byte is 0.
-``CNT_RECORD_JOBS`` then equals ``CNT_CANDIDATES``, the other keypoint
-counters stay 0, and the first two counter identities do not hold.
 
 Ring
 ~~~~

@@ -101,7 +101,6 @@ package skr_pkg;
   localparam int unsigned BEAT_BYTES = 16;
   localparam int unsigned REC_BEATS = REC_BYTES / BEAT_BYTES;  // 9
 
-  localparam int unsigned FLAG_CANDIDATE = 0;
   localparam int unsigned FLAG_MINIMUM = 1;
   localparam int unsigned FLAG_RELOCATED = 2;
   localparam int unsigned FLAG_NO_DESC = 3;
