@@ -21,7 +21,7 @@ TOP_TESTS := regs staged reset \
   frame_noise_128x128_octaves2 frame_adjacent_128x64_header \
   stop_abort stop_abort_held stop_read stop_read_decerr stop_read_id stop_write stop_write_split \
   stop_write_decerr stop_abort_dense abort_mid_record ring_shrink ring_shrink_wait meet_done_w1c \
-  meet_ring_rd frame_dense_budget4 frame_dense1024_budget4 frame_mixed_budget4_octaves2 \
+  meet_ring_rd frame_flat_64x64 frame_dense_budget4 frame_dense1024_budget4 frame_mixed_budget4_octaves2 \
   $(TOP_WIDTH_TESTS)
 
 TOP_ARGS.regs := +TEST=regs
@@ -61,6 +61,8 @@ TOP_ARGS.ring_shrink := +TEST=ring_shrink
 TOP_ARGS.ring_shrink_wait := +TEST=ring_shrink +NO_DRAIN
 TOP_ARGS.meet_done_w1c := +TEST=meet_done
 TOP_ARGS.meet_ring_rd := +TEST=meet_ring_rd
+# A flat frame, where every gradient is zero and no record comes out.
+TOP_ARGS.frame_flat_64x64 := +TEST=frame +SCENE=flat_64x64 +STRIPE=64
 # The budget selector against the model, on dense tiles.
 TOP_ARGS.frame_dense_budget4 := +TEST=frame +SCENE=dense_128x64 +SETTINGS=budget4 +OCTAVES=1 \
   +STRIPE=64

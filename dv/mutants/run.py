@@ -114,8 +114,8 @@ def builds(copy, row, log):
     return result.returncode == 0
 
 
-def run_test(copy, test, log, timeout, make):
-    command = [make, "-C", copy, f"ROOT={copy}", f"BUILD={copy}/build"] + shlex.split(test)
+def run_test(copy, test, log, timeout, make, make_jobs):
+    command = [make, f"-j{make_jobs}", "-C", copy, f"ROOT={copy}", f"BUILD={copy}/build"] + shlex.split(test)
     with open(log, "w", encoding="utf-8") as handle:
         handle.write("$ " + " ".join(command) + "\n")
         handle.flush()
@@ -138,6 +138,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="seconds for one test run")
     parser.add_argument("--make", default=os.environ.get("MAKE", "make"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="rows run at once")
+    parser.add_argument("--make-jobs", type=int, default=2, help="jobs of each row's own make")
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
@@ -160,7 +161,7 @@ def main():
         name = "baseline_" + "_".join(shlex.split(test)).replace("/", "_").replace("=", "_")
         copy = os.path.join(build, name)
         copy_tree(root, copy)
-        code = run_test(copy, test, os.path.join(build, name + ".log"), args.timeout, args.make)
+        code = run_test(copy, test, os.path.join(build, name + ".log"), args.timeout, args.make, args.make_jobs)
         print(f"baseline {test}: {'passes' if code == 0 else 'FAILS' if code is not None else 'TIMEOUT'}",
               flush=True)
         return code == 0
@@ -183,7 +184,7 @@ def main():
             elif not builds(copy, row, log):
                 status = NO_BUILD
             else:
-                code = run_test(copy, row["test"], log, args.timeout, args.make)
+                code = run_test(copy, row["test"], log, args.timeout, args.make, args.make_jobs)
                 if code is None:
                     status = TIMEOUT
                 elif code != 0:
