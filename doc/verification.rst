@@ -21,7 +21,9 @@ Environment
 - An APB4 bus-functional model, and a host model that drains the ring with
   random delays.
 - A scoreboard compares every record the host takes, in order, with the
-  model's records, and every counter at the end of the frame.
+  model's records, and every counter at the end of the frame. The model can
+  also list each detector candidate as a record of its own, with flag bit 0
+  set, for checks of the front alone.
 - Every test has a cycle watchdog, runs with assertions on and a fixed
   seed, and ends with a pass and fail count.
 
@@ -86,6 +88,12 @@ are not in the build yet.
        narrow last stripes, calm to harsh bus traffic, a ring that wraps and
        one that fills, two octaves with the base buffer checked, the build
        without the descriptor, every record and counter against the model
+   * - ``frame_flat_64x64``
+     - a flat frame, where every gradient is zero and no record comes out
+   * - ``frame_dense_budget4``, ``frame_dense1024_budget4``,
+       ``frame_mixed_budget4_octaves2``
+     - the budget selector on dense tiles and over two octaves, against the
+       model
    * - ``frame_border_w64`` to ``frame_border_w512``
      - one scene at every legal stripe width against the model's order
    * - ``frame_adjacent_128x64_s64``, ``_s128``
@@ -119,8 +127,7 @@ are not in the build yet.
    * - ``make perf``
      - pixels per clock of the filter bank over a 1024x256 pass
    * - planned
-     - the keypoint path at the top, tile cap and budget against the model,
-       clocks per keypoint, four octaves and an odd last octave, four
+     - clocks per keypoint, four octaves and an odd last octave, four
        orientation peaks with the ring one record from full, a register
        write in the clock a frame begins
 
