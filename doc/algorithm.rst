@@ -465,6 +465,12 @@ keypoint fields of the refiner, the peak's angle and index, and the flags
 ``MINIMUM``, ``RELOCATED`` and, in the build without the descriptor,
 ``NO_DESC``. Records of one keypoint follow each other in peak order.
 
+The records of a pass reach the ring ordered by the detected row y, then the
+detected column x, then the detected level k of their candidate, then the
+peak index. This is the candidate order with the stripes merged, so it does
+not depend on the stripe width. A pass whose record count exceeds the
+staging capacity min(``STAGE_SIZE``, 16384) writes no record at all.
+
 Constant tables
 ---------------
 

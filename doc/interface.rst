@@ -156,7 +156,7 @@ frame affects only the next one. Live registers act at once.
      - RO
      - live
      - build
-     - bit 0 ``DESC_EN``, bit 1 ``BUDGET_EN``, bits 15:8 version (1)
+     - bit 0 ``DESC_EN``, bit 1 ``BUDGET_EN``, bits 15:8 version (2)
    * - 0x008
      - ``CTRL``
      - WO
@@ -168,7 +168,8 @@ frame affects only the next one. Live registers act at once.
      - RO
      - live
      - 0
-     - bit 0 ``BUSY``, bit 1 ``HELD``, bit 2 ``DRAIN_WAIT``, bits 5:4
+     - bit 0 ``BUSY``, bit 1 ``HELD``, bit 2 ``DRAIN_WAIT``, bit 3
+       ``MERGE`` (the running pass is in its merge phase), bits 5:4
        ``OCTAVE`` of the running pass, bits 23:16 ``CFG_CODE`` of the last
        refused start
    * - 0x010
@@ -190,7 +191,7 @@ frame affects only the next one. Live registers act at once.
      - 0
      - bit 0 ``CFG``, bit 1 ``AXI_READ``, bit 2 ``AXI_WRITE``, bit 3
        ``START_OVERRUN``, bit 4 ``RD_INDEX``, bit 5 ``ABORTED``, bit 6
-       ``HELD_CANCELLED``
+       ``HELD_CANCELLED``, bit 7 ``STAGE_FULL``
    * - 0x020
      - ``RING_RD``
      - RW
@@ -287,6 +288,24 @@ frame affects only the next one. Live registers act at once.
      - staged
      - 0
      - bits 15:0 ring size in records
+   * - 0x074
+     - ``STAGE_BASE_LO``
+     - RW
+     - staged
+     - 0
+     - staging buffer address bits 31:0
+   * - 0x078
+     - ``STAGE_BASE_HI``
+     - RW
+     - staged
+     - 0
+     - bits 7:0 staging buffer address bits 39:32
+   * - 0x07C
+     - ``STAGE_SIZE``
+     - RW
+     - staged
+     - 0
+     - bits 15:0 staging buffer size in records
    * - 0x080 + 16 (o - 1)
      - ``BASEo_ADDR_LO``
      - RW
@@ -305,7 +324,7 @@ frame affects only the next one. Live registers act at once.
      - staged
      - 0
      - bits 23:0 row pitch in bytes
-   * - 0x100 to 0x144
+   * - 0x100 to 0x150
      - counters
      - RO
      - live
@@ -369,13 +388,14 @@ frame, holds its value after the frame ends and saturates at 2^32 - 1.
      - records dropped because the ring was full
    * - 0x128
      - ``CNT_DROP_ERROR``
-     - records lost to an AXI error or an abort
+     - records lost to an AXI error or an abort (see the stop path)
    * - 0x12C
      - ``CNT_ORIENTED``
      - keypoints that produced at least one orientation
    * - 0x130
      - ``CNT_RECORD_JOBS``
-     - records that reached the ring writer
+     - records finished by the descriptor unit (or the header formatter),
+       each of which is then staged
    * - 0x134
      - ``CNT_RECORDS``
      - records made visible (every write response OKAY)
@@ -392,17 +412,34 @@ frame, holds its value after the frame ends and saturates at 2^32 - 1.
    * - 0x144
      - ``CNT_KP_CYCLES``
      - clocks in which the orientation or descriptor unit holds a job
+   * - 0x148
+     - ``CNT_DROP_STAGE``
+     - records of passes whose records exceeded the staging capacity
+   * - 0x14C
+     - ``CNT_DROP_KP_STOP``
+     - accepted keypoints abandoned by an AXI error or an abort before
+       their first orientation job or any other drop
+   * - 0x150
+     - ``CNT_MERGE_CYCLES``
+     - clocks spent in merge phases, added over passes
 
 For a frame that ends without an AXI error or an abort the counters obey::
 
     CNT_CANDIDATES  = CNT_ACCEPTED + CNT_REJ_CONTRAST + CNT_REJ_EDGE
                     + CNT_REJ_SINGULAR + CNT_REJ_UNSTABLE
-    CNT_ACCEPTED    = CNT_ORIENTED + CNT_DROP_TILE_CAP + CNT_DROP_BUDGET
-                    + CNT_DROP_NO_PEAK
-    CNT_RECORD_JOBS = CNT_RECORDS + CNT_DROP_RING_FULL + CNT_DROP_ERROR
 
-The filter bank throughput of a frame is 2 ``CNT_FRONT_PAIRS`` /
-``CNT_FRONT_CYCLES`` pixels per clock.
+and for every frame, stopped or not::
+
+    CNT_ACCEPTED    = CNT_ORIENTED + CNT_DROP_TILE_CAP + CNT_DROP_BUDGET
+                    + CNT_DROP_NO_PEAK + CNT_DROP_KP_STOP
+    CNT_RECORD_JOBS = CNT_RECORDS + CNT_DROP_RING_FULL + CNT_DROP_STAGE
+                    + CNT_DROP_ERROR
+
+``CNT_DROP_KP_STOP`` is 0 for a frame that was not stopped. The filter bank
+throughput of a frame is 2 ``CNT_FRONT_PAIRS`` / ``CNT_FRONT_CYCLES`` pixels
+per clock. For a frame that was not stopped the merge takes
+``CNT_MERGE_CYCLES`` / (``CNT_RECORD_JOBS`` - ``CNT_DROP_STAGE``) clocks per
+record.
 
 Interrupt
 ~~~~~~~~~
@@ -414,7 +451,7 @@ Interrupt
   no further AXI request after that clock unless a new frame begins. A held
   start that begins at that moment does so in the next clock.
 - ``ERROR``: set in the clock any of ``ERR_INFO.CFG``, ``AXI_READ``,
-  ``AXI_WRITE``, ``START_OVERRUN`` or ``RD_INDEX`` is set.
+  ``AXI_WRITE``, ``START_OVERRUN``, ``RD_INDEX`` or ``STAGE_FULL`` is set.
 - ``WATERMARK``: set in the clock after every clock in which the ring
   fill, (``RING_WR`` - ``RING_RD``) mod ``RING_SIZE``, exceeds
   ``RING_WATERMARK``.
@@ -424,7 +461,10 @@ Frame sequencing
 
 A start written while the engine is idle and no start is pending becomes the
 pending start. A pending start begins a frame in the first clock in which
-the engine is idle and the ring rule below allows it. When a frame begins,
+the engine is idle, the ring rule below allows it and no staged register
+was written in the last 4 clocks. The overlap checks (codes 14 to 16) use
+address ranges that the register file derives from the staged registers
+over those clocks. When a frame begins,
 the staged registers are copied to the working copy and checked. A failed
 check refuses the start: ``ERR_INFO.CFG`` and ``INT_STATUS.ERROR`` are set,
 ``STATUS.CFG_CODE`` names the first failed check in the order of the table,
@@ -465,6 +505,30 @@ sets ``BUSY`` and runs the passes.
      - every kernel of bank 0 sums to 65,536 (c0 + 2 (c1 + ... + c15))
    * - 12
      - with more than one octave, every kernel of bank 1 sums to 65,536
+   * - 13
+     - the staging base is a multiple of 16 and the staging size is at
+       least 1
+   * - 14
+     - the staging range does not overlap the ring
+   * - 15
+     - the staging range does not overlap the base buffer of any octave o
+       in 1 to octaves - 1
+   * - 16
+     - the staging range does not overlap the input image
+
+The ranges of the overlap checks are byte ranges [start, end), computed
+without wrapping, with R the record size (144, or 16 in the build without
+the descriptor) and W_o = W >> o, H_o = H >> o:
+
+- staging: ``STAGE_BASE`` to ``STAGE_BASE`` + C R, where the staging
+  capacity C is min(``STAGE_SIZE``, 16384);
+- ring: ``RING_BASE`` to ``RING_BASE`` + ``RING_SIZE`` R;
+- base buffer o: ``BASEo_ADDR`` to ``BASEo_ADDR`` + (H_o - 1)
+  ``BASEo_PITCH`` + 2 W_o;
+- input image: ``IN_ADDR`` to ``IN_ADDR`` + (H - 1) ``IN_PITCH`` + W (8-bit)
+  or 2 W (10-bit).
+
+Two ranges overlap when each starts before the other ends.
 
 A start written while a frame runs becomes the pending start and sets
 ``HELD``. It begins when the running frame ends. A start written while a
@@ -478,18 +542,32 @@ frame's write index until it has taken every record. The frame then begins
 with both indices cleared to 0, and the index check (code 10) is skipped.
 A pending start with the current ring begins with the indices as they are.
 
-A frame runs one pass per octave, octave 0 first. Pass o reads the input
-image (o = 0) or the base buffer of octave o, and, when o is below
-octaves - 1, writes the base buffer of octave o + 1. Pass o + 1 begins only
-after every write of pass o has received its response. The frame ends when
-the last pass has written its last record and received every response.
+A frame runs one pass per octave, octave 0 first. Each pass has two
+phases.
+
+- In the staging phase the pass reads the input image (o = 0) or the base
+  buffer of octave o stripe by stripe, writes the base buffer of octave
+  o + 1 when o is below octaves - 1, and writes every record it finishes to
+  the staging buffer. No record of the pass is written to the ring in this
+  phase.
+- The merge phase begins when the last stripe has ended and every write of
+  the staging phase has received its response. It copies the staged
+  records to the ring in the order given under "Record order", and
+  ``STATUS.MERGE`` is set while it runs. A pass whose records exceeded the
+  staging capacity has an empty merge phase.
+
+Pass o + 1 begins only after the merge of pass o has ended and every write
+of pass o has received its response. The frame ends when the last pass has
+merged its last record and received every response.
 
 Abort and AXI errors
 --------------------
 
 An abort, or an SLVERR or DECERR response on R or B, starts the stop path.
 The engine issues no new burst, except the remaining bursts of a record
-whose first burst was already issued (the bursts of one record are atomic).
+whose first burst was already issued (the bursts of one record are atomic,
+in the staging buffer as in the ring). The merge picks no record after the
+stop.
 It sends every W beat of every issued write burst, accepts every R beat and
 B response still owed, and then ends the frame and raises ``DONE``. The stop
 also cancels a pending start and sets ``ERR_INFO.HELD_CANCELLED`` when there
@@ -497,9 +575,26 @@ was one, so the engine is idle, with nothing pending, when ``DONE`` is
 raised. An abort sets ``ERR_INFO.ABORTED``, an error response on R sets
 ``AXI_READ`` and one on B sets ``AXI_WRITE``. An abort while no frame runs
 cancels a pending start, if any, and raises no interrupt. The counters of a
-stopped frame hold what was counted up to the stop. The first two
-identities above need not hold for it, and the third holds for every
-frame.
+stopped frame hold what was counted up to the stop, and the end of the
+stop path adds every record and keypoint that will not reach the ring, each
+exactly once:
+
+- records issued to the ring (their ring slot taken) and not made visible,
+  records staged in the stopped pass and not yet picked, and records that
+  reach the staging writer after the stop, are added to
+  ``CNT_DROP_ERROR``, unless the pass has already exceeded the staging
+  capacity, in which case they are counted in ``CNT_DROP_STAGE`` as every
+  record of that pass is;
+- records already counted in ``CNT_DROP_RING_FULL`` or ``CNT_DROP_STAGE``
+  are not counted again;
+- accepted keypoints still inside the engine (keypoint queue, selector,
+  orientation unit) that have not yet given their first orientation job are
+  added to ``CNT_DROP_KP_STOP``. Orientation jobs of a keypoint after its
+  first that have not become records are not counted, since the keypoint is
+  already counted in ``CNT_ORIENTED``.
+
+The candidate identity above need not hold for a stopped frame, and the
+other two hold for every frame.
 
 At the end of a stopped frame the issued ring index is set back to the
 visible index ``RING_WR``. The records that had been issued but not made
@@ -588,10 +683,12 @@ at ``RING_BASE`` + 144 i. A record is written as one burst, or as two where
 it crosses a 4 KB boundary. The engine owns the issued index and the visible
 write index ``RING_WR``. The host owns ``RING_RD``.
 
-- A record may be issued when (issued + 1) mod ``RING_SIZE`` differs from
-  ``RING_RD``, so the ring holds at most ``RING_SIZE`` - 1 records. Otherwise
-  the record is dropped and counted in ``CNT_DROP_RING_FULL``. The engine
-  never waits for the host.
+- The merge takes a ring slot for a record in the clock it picks the
+  record, before the record is read from staging. A slot is taken when
+  (issued + 1) mod ``RING_SIZE`` differs from ``RING_RD``, and the issued
+  index then advances, so the ring holds at most ``RING_SIZE`` - 1 records.
+  Otherwise the record is dropped, counted in ``CNT_DROP_RING_FULL`` and
+  never read from staging. The engine never waits for the host.
 - ``RING_WR`` advances by one, modulo the size, when the last write response
   of the next record arrives and every response of that record was OKAY.
 - A host write of ``RING_RD`` with a value at or above the working ring
@@ -601,19 +698,49 @@ write index ``RING_WR``. The host owns ``RING_RD``.
   takes records from ``RING_RD`` up to ``RING_WR`` and then writes the new
   read index.
 
-No write of the engine lands outside the ring and the base buffers of the
-octaves in use.
+No write of the engine lands outside the ring, the staging range and the
+base buffers of the octaves in use. Every ring write lies in the ring,
+every staging write in the staging range and every base write in the base
+buffer of its pass.
+
+The merge can deliver a pass's records far faster than a host drains them
+(about one record every 11 clocks), so a ring that is smaller than the
+records of a pass fills during the merge unless the host keeps up, and the
+rest of the pass is counted in ``CNT_DROP_RING_FULL``. We recommend a ring
+that holds the largest pass, which the budget bounds at N records a tile
+times the number of orientation peaks (at most 4) of each keypoint.
+
+Staging buffer
+~~~~~~~~~~~~~~
+
+The staging buffer is scratch memory that the host lends the engine for the
+frame, like the base buffers. Its range is given under "Frame sequencing".
+Record i of a pass (counted from 0 in the order the record unit finishes
+them) is written at ``STAGE_BASE`` + R i, in the record format above, as
+one burst or two where it crosses a 4 KB boundary. Every pass starts again
+at record 0, so the buffer holds one pass at a time. The host should not
+read it: what it holds during and after a frame is not specified, and
+records reach the host only through the ring.
+
+When the records of a pass exceed the capacity C, the pass has overflowed:
+no further staging write of that pass is issued, no record of the pass is
+merged, every record of the pass (those staged before and those finished
+after) is counted in ``CNT_DROP_STAGE``, and ``ERR_INFO.STAGE_FULL`` and
+``INT_STATUS.ERROR`` are set. The frame goes on, and later passes stage
+from record 0 again. The number of records of a pass does not depend on the
+stripe width, so neither does this outcome.
 
 Record order
 ~~~~~~~~~~~~
 
-Octaves are written in order. Within a pass, stripes are written left to
-right. Within a stripe, records follow the detected row, then the detected
-column, then the detected level, then the orientation peak in ascending bin
-order. A keypoint belongs to the stripe where it was detected, wherever its
-fit moves it. The set of records of a frame, and their order within each
-stripe, are the same for every legal stripe width. Only the interleaving of
-rows across stripes depends on the stripe width.
+Octaves are written in order. Within a pass, records follow the detected
+row, then the detected column, then the detected level, then the
+orientation peak in ascending bin order. Detected positions are those of
+the candidate, before any relocation. The records of a frame and their
+order are the same for every legal stripe width, so the ring receives the
+same bytes for every width, apart from drops for a full ring, a full
+staging buffer or a stop, which depend on the host's timing, the staging
+size and the moment of the stop.
 
 Stripes and tiles
 ~~~~~~~~~~~~~~~~~
@@ -639,8 +766,9 @@ AXI4 use
 
 - Reads use ``ARID`` 0, INCR bursts of 16-byte beats (``ARSIZE`` 4) of at
   most 16 beats, never crossing a 4 KB boundary, with at most eight bursts
-  outstanding. ``o_axi_rready`` is high whenever the engine is out of reset.
-- Writes use ``AWID`` 0 with the same burst rules. Write data follows the
+  outstanding. Stripe reads and staging reads never overlap in time. ``o_axi_rready`` is high whenever the engine is out of reset.
+- Writes to the base buffers, the staging buffer and the ring use ``AWID``
+  0 with the same burst rules. Write data follows the
   order of the write addresses, and a W beat may precede its address.
   ``o_axi_bready`` is high whenever the engine is out of reset. Record beats
   have every strobe set.
@@ -681,3 +809,17 @@ Requests that meet
      - both flags set, one stop
    * - reset during a burst
      - the burst is abandoned with the subordinate, which is reset too
+   * - host write of ``RING_RD`` in the clock the merge takes a ring slot
+     - the slot decision uses the read index before the write
+   * - abort reaching the merge in the clock it picks a record
+     - the stop wins, the record is not read from staging and is counted
+       once in ``CNT_DROP_ERROR``
+   * - SLVERR or DECERR on a staging read
+     - the stop path, with ``AXI_READ`` set; the record being read is not
+       written to the ring and is counted in ``CNT_DROP_ERROR``
+   * - the pass's last record is the one that exceeds the staging capacity
+     - the pass has overflowed, with every record of the pass counted in
+       ``CNT_DROP_STAGE`` and an empty merge phase
+   * - staged register write in the 4 clocks before a pending start could
+       begin
+     - the start waits until 4 clocks have passed without such a write

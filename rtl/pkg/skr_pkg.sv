@@ -166,6 +166,9 @@ package skr_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RING_BASE_LO = 12'h068;
   localparam logic [APB_ADDR_W-1:0] REG_RING_BASE_HI = 12'h06C;
   localparam logic [APB_ADDR_W-1:0] REG_RING_SIZE = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] REG_STAGE_BASE_LO = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] REG_STAGE_BASE_HI = 12'h078;
+  localparam logic [APB_ADDR_W-1:0] REG_STAGE_SIZE = 12'h07C;
   localparam logic [APB_ADDR_W-1:0] REG_BASE1_ADDR_LO = 12'h080;  // octave o at + 16 (o - 1)
   localparam logic [APB_ADDR_W-1:0] REG_BASE1_ADDR_HI = 12'h084;
   localparam logic [APB_ADDR_W-1:0] REG_BASE1_PITCH = 12'h088;
@@ -188,12 +191,15 @@ package skr_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_FRONT_PAIRS = 12'h13C;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_FRONT_CYCLES = 12'h140;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_KP_CYCLES = 12'h144;
-  localparam int unsigned NUM_COUNTERS = 18;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_DROP_STAGE = 12'h148;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_DROP_KP_STOP = 12'h14C;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_MERGE_CYCLES = 12'h150;
+  localparam int unsigned NUM_COUNTERS = 21;
 
   localparam logic [APB_ADDR_W-1:0] REG_COEF = 12'h400;  // + 0x200 bank + 0x40 scale + 4 tap
 
   localparam logic [31:0] ID_VALUE = 32'h534B_5231;
-  localparam logic [7:0] VERSION = 8'h01;
+  localparam logic [7:0] VERSION = 8'h02;
 
   // CTRL, STATUS, INTERRUPT AND ERROR FIELDS
   localparam int unsigned CTRL_START = 0;
@@ -202,6 +208,7 @@ package skr_pkg;
   localparam int unsigned STATUS_BUSY = 0;
   localparam int unsigned STATUS_HELD = 1;
   localparam int unsigned STATUS_DRAIN_WAIT = 2;
+  localparam int unsigned STATUS_MERGE = 3;
   localparam int unsigned STATUS_OCTAVE_LSB = 4;  // 2 bits
   localparam int unsigned STATUS_CFG_CODE_LSB = 16;  // 8 bits
 
@@ -217,7 +224,8 @@ package skr_pkg;
   localparam int unsigned ERR_RD_INDEX = 4;
   localparam int unsigned ERR_ABORTED = 5;
   localparam int unsigned ERR_HELD_CANCELLED = 6;
-  localparam int unsigned NUM_ERR = 7;
+  localparam int unsigned ERR_STAGE_FULL = 7;
+  localparam int unsigned NUM_ERR = 8;
 
   // CONFIGURATION CHECK CODES
   typedef enum logic [7:0] {
@@ -233,8 +241,19 @@ package skr_pkg;
     CFG_RING_SIZE    = 8'd9,
     CFG_RING_INDEX   = 8'd10,
     CFG_KERNEL0      = 8'd11,
-    CFG_KERNEL1      = 8'd12
+    CFG_KERNEL1      = 8'd12,
+    CFG_STAGE        = 8'd13,
+    CFG_STAGE_RING   = 8'd14,
+    CFG_STAGE_BASE   = 8'd15,
+    CFG_STAGE_INPUT  = 8'd16
   } cfg_code_e;
+
+  // STAGING AND MERGE
+  localparam int unsigned STAGE_MAX_RECORDS = 16384;
+  localparam int unsigned STAGE_INDEX_W = 14;
+  localparam int unsigned MAX_SEGMENTS = 64;  // stripes of a pass, at most 60
+  localparam int unsigned SEGMENT_W = 6;
+  localparam int unsigned CFG_SETTLE_CLOCKS = 4;  // staged write to a start that may begin
 
   // FRAME PARAMETERS CAPTURED AT START
   typedef struct packed {
@@ -250,6 +269,8 @@ package skr_pkg;
     logic [3:0]   budget;
     addr_t        ring_base;
     logic [15:0]  ring_size;
+    addr_t        stage_base;
+    logic [15:0]  stage_size;
     addr_t [MAX_OCTAVES-1:1] base_addr;
     logic [MAX_OCTAVES-1:1][23:0] base_pitch;
   } frame_cfg_t;
