@@ -56,6 +56,7 @@ select/skr_select.sv
 seq/skr_freeze.sv
 seq/skr_counters.sv
 seq/skr_coef_regs.sv
+seq/skr_cfg_ranges.sv
 seq/skr_regs.sv
 seq/skr_cfg_check.sv
 seq/skr_seq.sv

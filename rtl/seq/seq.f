@@ -1,6 +1,7 @@
 skr_freeze.sv
 skr_counters.sv
 skr_coef_regs.sv
+skr_cfg_ranges.sv
 skr_regs.sv
 skr_cfg_check.sv
 skr_seq.sv
