@@ -9,6 +9,10 @@ module skr_cfg_check
     input  logic       [         15:0] i_ring_size,
     input  logic       [         15:0] i_rd_index,
     input  logic       [         15:0] i_wr_index,
+    input  logic       [ AXI_ADDR_W:0] i_stage_end,
+    input  logic       [ AXI_ADDR_W:0] i_ring_end,
+    input  logic       [ AXI_ADDR_W:0] i_in_end,
+    input  logic       [ AXI_ADDR_W:0] i_base_end  [MAX_OCTAVES-1:1],
     output logic                       o_ring_same,
     output cfg_code_e                  o_code
 );
@@ -19,6 +23,13 @@ module skr_cfg_check
   localparam int unsigned STRIPE_STEP_BITS = 6;
   localparam int unsigned PITCH_W = 24;
   localparam int unsigned MIN_RING_SIZE = 2;
+  localparam int unsigned END_W = AXI_ADDR_W + 1;
+
+  // Ranges are [start, end) and never wrap, so the ends carry one more bit.
+  function automatic logic overlaps(input addr_t start_a, input logic [END_W-1:0] end_a,
+                                    input addr_t start_b, input logic [END_W-1:0] end_b);
+    return (END_W'(start_a) < end_b) && (END_W'(start_b) < end_a);
+  endfunction
 
   logic               frame_w_ok;
   logic               frame_h_ok;
@@ -30,6 +41,10 @@ module skr_cfg_check
   logic               ring_size_ok;
   logic               ring_index_ok;
   logic               kernel1_needed;
+  logic               stage_ok;
+  logic               stage_ring_ok;
+  logic               stage_base_ok;
+  logic               stage_in_ok;
   logic [PITCH_W-1:0] in_row_bytes;
 
   // UNCHECKED SETTINGS
@@ -78,6 +93,26 @@ module skr_cfg_check
   // KERNELS
   assign kernel1_needed = (i_staged.octaves > 3'd1);
 
+  // STAGING
+  // Every end comes from a register of the range pipeline, so each overlap is
+  // two compares deep.
+  assign stage_ok = (i_staged.stage_base[ALIGN_BITS-1:0] == '0) && (i_staged.stage_size != '0);
+  assign stage_ring_ok = !overlaps(
+      i_staged.stage_base, i_stage_end, i_staged.ring_base, i_ring_end
+  );
+  assign stage_in_ok = !overlaps(i_staged.stage_base, i_stage_end, i_staged.in_addr, i_in_end);
+
+  always_comb begin
+    stage_base_ok = 1'b1;
+    for (int octave = 1; octave < MAX_OCTAVES; octave++) begin
+      if (32'(octave) < 32'(i_staged.octaves) && overlaps(
+              i_staged.stage_base, i_stage_end, i_staged.base_addr[octave], i_base_end[octave]
+          )) begin
+        stage_base_ok = 1'b0;
+      end
+    end
+  end
+
   // FIRST FAILED CHECK
   always_comb begin
     if (!frame_w_ok) o_code = CFG_FRAME_W;
@@ -92,6 +127,10 @@ module skr_cfg_check
     else if (!ring_index_ok) o_code = CFG_RING_INDEX;
     else if (!i_kernels_ok[0]) o_code = CFG_KERNEL0;
     else if (kernel1_needed && !i_kernels_ok[1]) o_code = CFG_KERNEL1;
+    else if (!stage_ok) o_code = CFG_STAGE;
+    else if (!stage_ring_ok) o_code = CFG_STAGE_RING;
+    else if (!stage_base_ok) o_code = CFG_STAGE_BASE;
+    else if (!stage_in_ok) o_code = CFG_STAGE_INPUT;
     else o_code = CFG_OK;
   end
 

@@ -23,6 +23,11 @@ module skr_regs
     output frame_cfg_t                            o_staged,
     output logic                                  o_staged_format_ok,
     output logic         [   NUM_BANKS-1:0]       o_staged_kernels_ok,
+    output logic                                  o_staged_settled,
+    output logic         [    AXI_ADDR_W:0]       o_stage_end,
+    output logic         [    AXI_ADDR_W:0]       o_ring_end,
+    output logic         [    AXI_ADDR_W:0]       o_in_end,
+    output logic         [    AXI_ADDR_W:0]       o_base_end         [MAX_OCTAVES-1:1],
     input  logic                                  i_begin,
     input  logic                                  i_ring_clear,
     input  logic                                  i_refuse,
@@ -30,6 +35,7 @@ module skr_regs
     input  logic                                  i_busy,
     input  logic                                  i_held,
     input  logic                                  i_drain_wait,
+    input  logic                                  i_merge,
     input  logic         [             1:0]       i_octave,
     input  logic                                  i_done,
     input  logic         [     NUM_ERR-1:0]       i_err_set,
@@ -80,6 +86,7 @@ module skr_regs
   logic [SCALE_W-1:0] coef_scale;
   logic [TAP_W-1:0] coef_tap;
   logic mapped;
+  logic in_staged;
 
   assign word_addr = {i_paddr[APB_ADDR_W-1:WORD_LSB], WORD_LSB'(0)};
   assign access = i_psel && i_penable;
@@ -106,9 +113,20 @@ module skr_regs
       REG_ID, REG_BUILD, REG_CTRL, REG_STATUS, REG_INT_ENABLE, REG_INT_STATUS, REG_ERR_INFO,
       REG_RING_RD, REG_RING_WR, REG_RING_WATERMARK, REG_IN_ADDR_LO, REG_IN_ADDR_HI,
       REG_IN_PITCH, REG_FRAME_SIZE, REG_FORMAT, REG_OCTAVES, REG_STRIPE_W, REG_CONTRAST,
-      REG_EDGE_RATIO, REG_BUDGET, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE:
+      REG_EDGE_RATIO, REG_BUDGET, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE,
+      REG_STAGE_BASE_LO, REG_STAGE_BASE_HI, REG_STAGE_SIZE:
       mapped = 1'b1;
       default: mapped = in_base || in_counter || in_coef;
+    endcase
+  end
+
+  always_comb begin
+    case (word_addr)
+      REG_IN_ADDR_LO, REG_IN_ADDR_HI, REG_IN_PITCH, REG_FRAME_SIZE, REG_FORMAT, REG_OCTAVES,
+      REG_STRIPE_W, REG_CONTRAST, REG_EDGE_RATIO, REG_BUDGET, REG_RING_BASE_LO, REG_RING_BASE_HI,
+      REG_RING_SIZE, REG_STAGE_BASE_LO, REG_STAGE_BASE_HI, REG_STAGE_SIZE:
+      in_staged = 1'b1;
+      default: in_staged = in_base || in_coef;
     endcase
   end
 
@@ -163,6 +181,9 @@ module skr_regs
       REG_RING_BASE_LO: old_value = staged_r.ring_base[31:0];
       REG_RING_BASE_HI: old_value = 32'(staged_r.ring_base[AXI_ADDR_W-1:32]);
       REG_RING_SIZE: old_value = 32'(staged_r.ring_size);
+      REG_STAGE_BASE_LO: old_value = staged_r.stage_base[31:0];
+      REG_STAGE_BASE_HI: old_value = 32'(staged_r.stage_base[AXI_ADDR_W-1:32]);
+      REG_STAGE_SIZE: old_value = 32'(staged_r.stage_size);
       default: begin
         case (base_reg)
           2'd0: old_value = base_lo_old;
@@ -199,6 +220,9 @@ module skr_regs
         REG_RING_BASE_LO: staged_r.ring_base[31:0] <= merged;
         REG_RING_BASE_HI: staged_r.ring_base[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
         REG_RING_SIZE: staged_r.ring_size <= merged[15:0];
+        REG_STAGE_BASE_LO: staged_r.stage_base[31:0] <= merged;
+        REG_STAGE_BASE_HI: staged_r.stage_base[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
+        REG_STAGE_SIZE: staged_r.stage_size <= merged[15:0];
         default: begin
           for (int octave = 1; octave < MAX_OCTAVES; octave++) begin
             if (in_base && 32'(base_octave) == octave - 1) begin
@@ -216,6 +240,23 @@ module skr_regs
 
   assign o_staged = staged_r;
   assign o_staged_format_ok = (format_high_r == '0);
+
+  // OVERLAP RANGES
+  // Any write to a staged address holds off a frame begin for the settle
+  // time, whatever its strobes, coefficients included.
+  skr_cfg_ranges #(
+      .DESC_EN(DESC_EN)
+  ) u_ranges (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_staged      (staged_r),
+      .i_staged_write(wr_access && in_staged),
+      .o_settled     (o_staged_settled),
+      .o_stage_end   (o_stage_end),
+      .o_ring_end    (o_ring_end),
+      .o_in_end      (o_in_end),
+      .o_base_end    (o_base_end)
+  );
 
   // WORKING COPY
   frame_cfg_t cfg_r;
@@ -309,7 +350,7 @@ module skr_regs
     int_set = '0;
     int_set[INT_DONE] = i_done;
     int_set[INT_ERROR] = err_set[ERR_CFG] || err_set[ERR_AXI_READ] || err_set[ERR_AXI_WRITE] ||
-        err_set[ERR_START_OVERRUN] || err_set[ERR_RD_INDEX];
+        err_set[ERR_START_OVERRUN] || err_set[ERR_RD_INDEX] || err_set[ERR_STAGE_FULL];
     int_set[INT_WATERMARK] = watermark_hit;
   end
 
@@ -358,6 +399,7 @@ module skr_regs
     status[STATUS_BUSY] = i_busy;
     status[STATUS_HELD] = i_held;
     status[STATUS_DRAIN_WAIT] = i_drain_wait;
+    status[STATUS_MERGE] = i_merge;
     status[STATUS_OCTAVE_LSB+:2] = i_octave;
     status[STATUS_CFG_CODE_LSB+:8] = cfg_code_r;
   end
@@ -389,6 +431,9 @@ module skr_regs
       REG_RING_BASE_LO: rdata = staged_r.ring_base[31:0];
       REG_RING_BASE_HI: rdata = 32'(staged_r.ring_base[AXI_ADDR_W-1:32]);
       REG_RING_SIZE: rdata = 32'(staged_r.ring_size);
+      REG_STAGE_BASE_LO: rdata = staged_r.stage_base[31:0];
+      REG_STAGE_BASE_HI: rdata = 32'(staged_r.stage_base[AXI_ADDR_W-1:32]);
+      REG_STAGE_SIZE: rdata = 32'(staged_r.stage_size);
       default: begin
         if (in_base) begin
           case (base_reg)

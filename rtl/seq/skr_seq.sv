@@ -10,6 +10,11 @@ module skr_seq
     input  frame_cfg_t                  i_staged,
     input  logic                        i_staged_format_ok,
     input  logic        [NUM_BANKS-1:0] i_staged_kernels_ok,
+    input  logic                        i_staged_settled,
+    input  logic        [ AXI_ADDR_W:0] i_stage_end,
+    input  logic        [ AXI_ADDR_W:0] i_ring_end,
+    input  logic        [ AXI_ADDR_W:0] i_in_end,
+    input  logic        [ AXI_ADDR_W:0] i_base_end         [MAX_OCTAVES-1:1],
     input  frame_cfg_t                  i_cfg,
     input  logic        [         15:0] i_rd_index,
     input  logic        [         15:0] i_wr_index,
@@ -86,13 +91,19 @@ module skr_seq
       .i_ring_size (i_cfg.ring_size),
       .i_rd_index  (i_rd_index),
       .i_wr_index  (i_wr_index),
+      .i_stage_end (i_stage_end),
+      .i_ring_end  (i_ring_end),
+      .i_in_end    (i_in_end),
+      .i_base_end  (i_base_end),
       .o_ring_same (ring_same),
       .o_code      (check_code)
   );
 
-  // An abort in the clock a start would begin cancels it instead.
+  // An abort in the clock a start would begin cancels it instead. The overlap
+  // checks read range ends that trail the staged registers, so a start waits
+  // until the register file reports them settled.
   assign ring_ready = ring_same || (i_rd_index == i_wr_index);
-  assign begin_try = pending_r && (state_r == S_IDLE) && ring_ready && !i_abort;
+  assign begin_try = pending_r && (state_r == S_IDLE) && ring_ready && i_staged_settled && !i_abort;
   assign begin_ok = begin_try && (check_code == CFG_OK);
 
   assign o_begin = begin_ok;

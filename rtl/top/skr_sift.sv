@@ -102,6 +102,11 @@ module skr_sift
   frame_cfg_t                            staged;
   logic                                  staged_format_ok;
   logic         [   NUM_BANKS-1:0]       staged_kernels_ok;
+  logic                                  staged_settled;
+  logic         [    AXI_ADDR_W:0]       stage_end;
+  logic         [    AXI_ADDR_W:0]       ring_end;
+  logic         [    AXI_ADDR_W:0]       in_end;
+  logic         [    AXI_ADDR_W:0]       base_end          [MAX_OCTAVES-1:1];
   logic                                  frame_begin;
   logic                                  ring_clear;
   logic                                  refuse;
@@ -117,6 +122,10 @@ module skr_sift
   logic         [            15:0]       wr_index;
   logic         [NUM_COUNTERS-1:0][31:0] count_inc;
   logic         [             1:0]       octave;
+  logic                                  merge_tied_low;
+
+  // The sequencer has no merge phase yet, so STATUS.MERGE reads 0.
+  assign merge_tied_low = 1'b0;
 
   skr_regs #(
       .DESC_EN  (DESC_EN),
@@ -138,6 +147,11 @@ module skr_sift
       .o_staged           (staged),
       .o_staged_format_ok (staged_format_ok),
       .o_staged_kernels_ok(staged_kernels_ok),
+      .o_staged_settled   (staged_settled),
+      .o_stage_end        (stage_end),
+      .o_ring_end         (ring_end),
+      .o_in_end           (in_end),
+      .o_base_end         (base_end),
       .i_begin            (frame_begin),
       .i_ring_clear       (ring_clear),
       .i_refuse           (refuse),
@@ -145,6 +159,7 @@ module skr_sift
       .i_busy             (busy),
       .i_held             (held),
       .i_drain_wait       (drain_wait),
+      .i_merge            (merge_tied_low),
       .i_octave           (octave),
       .i_done             (done),
       .i_err_set          (err_set),
@@ -185,6 +200,11 @@ module skr_sift
       .i_staged           (staged),
       .i_staged_format_ok (staged_format_ok),
       .i_staged_kernels_ok(staged_kernels_ok),
+      .i_staged_settled   (staged_settled),
+      .i_stage_end        (stage_end),
+      .i_ring_end         (ring_end),
+      .i_in_end           (in_end),
+      .i_base_end         (base_end),
       .i_cfg              (cfg),
       .i_rd_index         (rd_index),
       .i_wr_index         (wr_index),

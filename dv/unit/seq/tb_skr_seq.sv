@@ -4,7 +4,6 @@ module tb_skr_seq;
   import skr_pkg::*;
 
   localparam int MAX_COMMANDS = 64;
-  localparam int START_LATENCY = 4;  // idle start to begin, in clocks
   localparam int FRAME_CLOCKS = 60000;
   localparam int RUN_CLOCKS_PER_FRAME = 4000;  // whole-run watchdog
   localparam int ERROR_PRINTS = 40;
@@ -22,6 +21,13 @@ module tb_skr_seq;
     STOP_READ_WRITE
   } stop_e;
 
+  // Byte ranges of the overlap checks, ends exclusive.
+  typedef struct {
+    longint unsigned stage_end;
+    longint unsigned ring_end;
+    longint unsigned image_end[MAX_OCTAVES];  // input, then base buffers
+  } ranges_t;
+
   // Bookkeeping of one frame, kept open until its error bits have settled.
   typedef struct {
     int id;
@@ -37,6 +43,11 @@ module tb_skr_seq;
   logic start;
   logic abort;
   frame_cfg_t staged;
+  logic staged_settled;
+  logic [AXI_ADDR_W:0] stage_end;
+  logic [AXI_ADDR_W:0] ring_end;
+  logic [AXI_ADDR_W:0] in_end;
+  logic [AXI_ADDR_W:0] base_end[MAX_OCTAVES-1:1];
   frame_cfg_t cfg;
   logic [15:0] rd_index;
   logic [15:0] wr_index;
@@ -77,6 +88,11 @@ module tb_skr_seq;
       .i_staged           (staged),
       .i_staged_format_ok (1'b1),
       .i_staged_kernels_ok({NUM_BANKS{1'b1}}),
+      .i_staged_settled   (staged_settled),
+      .i_stage_end        (stage_end),
+      .i_ring_end         (ring_end),
+      .i_in_end           (in_end),
+      .i_base_end         (base_end),
       .i_cfg              (cfg),
       .i_rd_index         (rd_index),
       .i_wr_index         (wr_index),
@@ -141,6 +157,37 @@ module tb_skr_seq;
     return addr;
   endfunction
 
+  // RANGES
+  function automatic ranges_t ranges_of(frame_cfg_t c);
+    ranges_t r;
+    longint unsigned capacity;
+    capacity = (c.stage_size > STAGE_MAX_RECORDS) ? STAGE_MAX_RECORDS : c.stage_size;
+    r.stage_end = c.stage_base + capacity * REC_BYTES;
+    r.ring_end = c.ring_base + longint'(c.ring_size) * REC_BYTES;
+    r.image_end[0] = c.in_addr + longint'(c.frame_h - 1) * c.in_pitch +
+        (c.fmt10 ? 2 * c.frame_w : c.frame_w);
+    for (int o = 1; o < MAX_OCTAVES; o++) begin
+      r.image_end[o] = c.base_addr[o] + longint'((c.frame_h >> o) - 1) * c.base_pitch[o] +
+          2 * (c.frame_w >> o);
+    end
+    return r;
+  endfunction
+
+  function automatic bit overlaps(longint unsigned start_a, longint unsigned end_a,
+                                  longint unsigned start_b, longint unsigned end_b);
+    return start_a < end_b && start_b < end_a;
+  endfunction
+
+  function automatic bit stage_clear(frame_cfg_t c);
+    ranges_t r;
+    r = ranges_of(c);
+    if (overlaps(c.stage_base, r.stage_end, c.ring_base, r.ring_end)) return 1'b0;
+    if (overlaps(c.stage_base, r.stage_end, c.in_addr, r.image_end[0])) return 1'b0;
+    for (int o = 1; o < int'(c.octaves); o++)
+    if (overlaps(c.stage_base, r.stage_end, c.base_addr[o], r.image_end[o])) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // FRAME PARAMETERS
   function automatic frame_cfg_t random_cfg(frame_cfg_t previous);
     frame_cfg_t c;
@@ -170,6 +217,8 @@ module tb_skr_seq;
       c.ring_base = random_addr();
       c.ring_size = 16'(random_range(2, 4000));
     end
+    c.stage_size = 16'(chance(20) ? random_range(STAGE_MAX_RECORDS, 65535) : random_range(1, 4000));
+    do c.stage_base = random_addr(); while (!stage_clear(c));
     return c;
   endfunction
 
@@ -248,6 +297,8 @@ module tb_skr_seq;
   int held_overrun;
   int held_cancelled;
   int idle_aborts;
+  int settle_waits;
+  int late_writes;
   int max_start_latency;
   int max_flush_wait;
   int max_rewind_wait;
@@ -326,6 +377,7 @@ module tb_skr_seq;
   bit overrun_plan;
   bit overrun_given;
   int ready_mode;
+  longint staged_change;  // first clock that sees the latest staged value
 
   // UNIT MODEL STATE
   longint bus_busy_until;
@@ -365,11 +417,14 @@ module tb_skr_seq;
     if (frame_begin) begin
       if (in_frame) fail("o_begin while a frame runs");
       else if (held_pending) begin
-        if (now != done_clock + 1)
+        if (now != earliest_begin(done_clock + 1))
           fail($sformatf("held start began %0d clocks after o_done", now - done_clock));
         held_pending = 1'b0;
         held_begun++;
       end else if (pending_idle) begin
+        if (now != earliest_begin(start_clock + 1))
+          fail($sformatf("start began %0d clocks after it was written", now - start_clock));
+        if (now > start_clock + 1) settle_waits++;
         if (now - start_clock > max_start_latency) max_start_latency = int'(now - start_clock);
         pending_idle = 1'b0;
       end else fail("o_begin without a pending start");
@@ -405,6 +460,8 @@ module tb_skr_seq;
     if (in_frame && now == begin_clock + 1 && clear_seen != int'(clear_expected))
       fail($sformatf("o_ring_clear pulsed %0d times, expected %0d", clear_seen, clear_expected));
     if (refuse) fail("o_refuse for a legal start");
+    if ((frame_begin || refuse) && !staged_settled)
+      fail("start decided while a staged write was settling");
 
     // Stripe commands
     if (cmd_valid) begin
@@ -562,11 +619,11 @@ module tb_skr_seq;
       fail("watchdog, the run did not end");
       finished = 1'b1;
     end
-    if (pending_idle && now - start_clock > START_LATENCY) begin
+    if (pending_idle && now > earliest_begin(start_clock + 1)) begin
       fail("the start did not begin a frame");
       pending_idle = 1'b0;
     end
-    if (held_pending && !in_frame && now > done_clock + 1) begin
+    if (held_pending && !in_frame && now > earliest_begin(done_clock + 1)) begin
       fail("the held start did not begin a frame");
       held_pending = 1'b0;
     end
@@ -578,6 +635,13 @@ module tb_skr_seq;
       fail($sformatf("error bits %b with no frame running", err_set));
     if (closing_open && now > closing_until) close_frame();
   endtask
+
+  // A pending start that the ring allows begins once no staged write is settling.
+  function automatic longint earliest_begin(longint ready);
+    longint settled_from;
+    settled_from = staged_change + CFG_SETTLE_CLOCKS;
+    return ready > settled_from ? ready : settled_from;
+  endfunction
 
   // DIRECTOR
   // Stimulus is decided for the next clock, from what was seen in this one. A stop or a held start
@@ -593,8 +657,11 @@ module tb_skr_seq;
     bit handshake;
     int length;
     logic [15:0] index;
-    handshake  = cmd_valid && cmd_ready;
-    start_next = 1'b0;
+    frame_cfg_t next_staged;
+    ranges_t ranges;
+    handshake   = cmd_valid && cmd_ready;
+    next_staged = staged;
+    start_next  = 1'b0;
     start <= 1'b0;
     abort <= 1'b0;
     rd_error <= 1'b0;
@@ -607,7 +674,8 @@ module tb_skr_seq;
         abort <= 1'b1;
         gap = random_range(2, 6);
       end else begin
-        staged <= random_cfg(staged);
+        // Some starts reuse settings written long before, so they begin at once.
+        if (frames_begun == 0 || chance(70)) next_staged = random_cfg(staged);
         index = 16'(random_range(0, 1));
         rd_index <= index;
         wr_index <= index;
@@ -618,8 +686,13 @@ module tb_skr_seq;
       end
     end
 
+    if (pending_idle && !start_next && chance(15)) begin
+      next_staged = random_cfg(staged);
+      late_writes++;
+    end
+
     if (in_frame) begin
-      if (chance(2)) staged <= random_cfg(staged);
+      if (chance(2)) next_staged = random_cfg(staged);
 
       if (held_plan && !held_given && cmd_index >= held_after && frame_safe()) begin
         start <= 1'b1;
@@ -654,6 +727,24 @@ module tb_skr_seq;
         else wr_error <= 1'b1;
         late_error_fired = 1'b1;
       end
+    end
+
+    // Staged settings and their ranges
+    // Ends are poisoned while a write settles, so a start decided too early fails the overlap checks.
+    if (next_staged != staged) staged_change = now + 1;
+    staged <= next_staged;
+    ranges = ranges_of(next_staged);
+    staged_settled <= (now + 1 >= staged_change + CFG_SETTLE_CLOCKS);
+    if (now + 1 >= staged_change + CFG_SETTLE_CLOCKS) begin
+      stage_end <= (AXI_ADDR_W + 1)'(ranges.stage_end);
+      ring_end  <= (AXI_ADDR_W + 1)'(ranges.ring_end);
+      in_end    <= (AXI_ADDR_W + 1)'(ranges.image_end[0]);
+      for (int o = 1; o < MAX_OCTAVES; o++) base_end[o] <= (AXI_ADDR_W + 1)'(ranges.image_end[o]);
+    end else begin
+      stage_end <= '1;
+      ring_end  <= '1;
+      in_end    <= '1;
+      for (int o = 1; o < MAX_OCTAVES; o++) base_end[o] <= '1;
     end
 
     // Unit model
@@ -712,6 +803,12 @@ module tb_skr_seq;
     rd_error = 1'b0;
     wr_error = 1'b0;
     staged = '0;
+    staged_settled = 1'b1;
+    staged_change = -100;
+    stage_end = '0;
+    ring_end = '0;
+    in_end = '0;
+    for (int o = 1; o < MAX_OCTAVES; o++) base_end[o] = '0;
     cfg = '0;
     rd_index = '0;
     wr_index = '0;
@@ -750,11 +847,14 @@ module tb_skr_seq;
         max_start_latency, max_stop_latency, max_flush_wait, max_rewind_wait);
     $display("tb_skr_seq: shortest rewind to done %0d clocks, %0d clocks in all", min_done_wait,
              now);
+    $display(
+        "tb_skr_seq: %0d starts waited for staged writes to settle, %0d writes while a start was pending",
+        settle_waits, late_writes);
     if (frames_plain == 0 || stops_abort == 0 || stops_read == 0 || stops_write == 0 || stops_double == 0 ||
         stops_before_command == 0 || stops_between_passes == 0 || stops_offered == 0 ||
         stops_taken == 0 || stops_last_pass == 0 ||
         stops_late_error == 0 || held_begun == 0 || held_overrun == 0 || held_cancelled == 0 ||
-        idle_aborts == 0) begin
+        idle_aborts == 0 || settle_waits == 0 || late_writes == 0) begin
       $error("tb_skr_seq: a scenario was never reached");
       failed++;
     end
