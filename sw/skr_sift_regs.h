@@ -28,6 +28,9 @@
 #define SKR_RING_BASE_LO        0x068u
 #define SKR_RING_BASE_HI        0x06Cu
 #define SKR_RING_SIZE           0x070u
+#define SKR_STAGE_BASE_LO       0x074u
+#define SKR_STAGE_BASE_HI       0x078u
+#define SKR_STAGE_SIZE          0x07Cu
 
 /* Base buffer of octave o, 1 to 3 */
 #define SKR_BASE_ADDR_LO(o)     (0x080u + 0x10u * ((o) - 1u))
@@ -53,7 +56,10 @@
 #define SKR_CNT_FRONT_PAIRS     0x13Cu
 #define SKR_CNT_FRONT_CYCLES    0x140u
 #define SKR_CNT_KP_CYCLES       0x144u
-#define SKR_NUM_COUNTERS        18u
+#define SKR_CNT_DROP_STAGE      0x148u
+#define SKR_CNT_DROP_KP_STOP    0x14Cu
+#define SKR_CNT_MERGE_CYCLES    0x150u
+#define SKR_NUM_COUNTERS        21u
 
 /* Coefficient t (0 to 15) of scale s (0 to 5) in bank b (0 for octave 0, 1 for octaves 1 to 3) */
 #define SKR_COEF(b, s, t)       (0x400u + 0x200u * (b) + 0x40u * (s) + 4u * (t))
@@ -70,6 +76,7 @@
 #define SKR_BUILD_BUDGET_EN     (1u << 1)
 #define SKR_BUILD_VERSION_SHIFT 8u
 #define SKR_BUILD_VERSION_MASK  (0xFFu << SKR_BUILD_VERSION_SHIFT)
+#define SKR_BUILD_VERSION       2u
 
 /* CTRL */
 #define SKR_CTRL_START          (1u << 0)
@@ -79,6 +86,7 @@
 #define SKR_STATUS_BUSY           (1u << 0)
 #define SKR_STATUS_HELD           (1u << 1)
 #define SKR_STATUS_DRAIN_WAIT     (1u << 2)
+#define SKR_STATUS_MERGE          (1u << 3)
 #define SKR_STATUS_OCTAVE_SHIFT   4u
 #define SKR_STATUS_OCTAVE_MASK    (0x3u << SKR_STATUS_OCTAVE_SHIFT)
 #define SKR_STATUS_CFG_CODE_SHIFT 16u
@@ -97,6 +105,7 @@
 #define SKR_ERR_RD_INDEX        (1u << 4)
 #define SKR_ERR_ABORTED         (1u << 5)
 #define SKR_ERR_HELD_CANCELLED  (1u << 6)
+#define SKR_ERR_STAGE_FULL      (1u << 7)
 
 /* STATUS.CFG_CODE values */
 #define SKR_CFG_OK              0u
@@ -112,6 +121,10 @@
 #define SKR_CFG_RING_INDEX      10u
 #define SKR_CFG_KERNEL0         11u
 #define SKR_CFG_KERNEL1         12u
+#define SKR_CFG_STAGE           13u
+#define SKR_CFG_STAGE_RING      14u
+#define SKR_CFG_STAGE_BASE      15u
+#define SKR_CFG_STAGE_INPUT     16u
 
 /* Ring indices and watermark */
 #define SKR_RING_INDEX_MASK     0xFFFFu
@@ -133,6 +146,8 @@
 #define SKR_EDGE_RATIO_MASK     0xFFu
 #define SKR_BUDGET_MASK         0xFu
 #define SKR_RING_SIZE_MASK      0xFFFFu
+#define SKR_STAGE_SIZE_MASK     0xFFFFu
+#define SKR_STAGE_MAX_RECORDS   16384u
 
 /* Records in memory */
 #define SKR_HDR_BYTES           16u
