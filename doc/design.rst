@@ -42,7 +42,8 @@ Units and folders
      - ``skr_desc``
    * - ``rtl/seq``
      - ``skr_seq`` (passes and stripes), ``skr_regs`` (APB4 register file
-       and counters), ``skr_freeze``, ``skr_cand_rows`` (stripe bases and
+       and counters), ``skr_cfg_ranges`` (byte ranges for the start
+       checks), ``skr_freeze``, ``skr_cand_rows`` (stripe bases and
        rows of queued candidates), ``skr_kp_queue``, ``skr_select_ctrl``,
        ``skr_row_retain`` (the window's retention row), ``skr_kp_record``
        (header-only records)
@@ -264,6 +265,25 @@ reset of the front and keypoint units for two clocks (one clock from a flop
 is already released when assertions sample ``disable iff``), waits for
 every unit to be idle, and only then sends the rewind pulse to the ring
 writer, so records that reach it during the stop are counted.
+
+The overlap checks (codes 14 to 16) compare byte ranges whose ends need
+products such as (H_o - 1) times a pitch and 41-bit sums, which do not fit
+the clock in front of the check. ``skr_cfg_ranges`` inside the register file
+derives them from the staged registers in three pipelined clocks:
+
+- the row count times each half of the pitch, row bytes minus pitch, and the
+  staging capacity min(``STAGE_SIZE``, 16384);
+- the span of each image, and the staging and ring sizes in bytes;
+- each end as its start plus its size, 41 bits wide so that no range wraps.
+
+The check compares these registered ends with the staged starts and does no
+arithmetic of its own. Any APB write to a staged address, coefficients
+included and whatever its strobes, drops ``settled`` for
+``CFG_SETTLE_CLOCKS`` clocks, and the sequencer decides a pending start only
+while it is high. The ends are ready one clock before it rises. We leave the
+pipeline without a reset. Cleared settings fail the width check whatever the
+ends hold, and any write flushes the pipeline, so ``settled`` can be high
+from the first clock after reset.
 
 RAM wrappers
 ------------
