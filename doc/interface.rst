@@ -788,7 +788,9 @@ Requests that meet
    * - host write of ``RING_RD`` in the clock a record is issued
      - the issue decision uses the read index before the write
    * - start while a frame runs
-     - held, and begins in the clock after the running frame ends
+     - held, and begins in the clock after the running frame ends, unless
+       the ring rule or the settle rule of "Frame sequencing" holds it
+       longer
    * - start while a start is pending
      - ignored, ``START_OVERRUN`` and ``ERROR`` set
    * - start and abort in one write
