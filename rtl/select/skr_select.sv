@@ -399,15 +399,16 @@ module skr_select
         .o_entry         (topn_entry)
     );
 
+    // The store is not accessed in reset, where the stage flops are not yet valid.
     skr_ram_1r1w #(
         .DEPTH(STORE_DEPTH),
         .WIDTH($bits(keypoint_t))
     ) u_store (
         .i_clk    (i_clk),
-        .i_rd_en  (rd_en_r),
+        .i_rd_en  (i_rst_n && rd_en_r),
         .i_rd_addr(rd_addr_r),
         .o_rd_data(store_rd_data),
-        .i_wr_en  (store),
+        .i_wr_en  (i_rst_n && store),
         .i_wr_addr({s3_r.row_slot, s3_r.tile, topn_entry}),
         .i_wr_data(s3_r.kp)
     );
