@@ -64,4 +64,5 @@ seq/skr_kp_queue.sv
 seq/skr_select_ctrl.sv
 seq/skr_row_retain.sv
 seq/skr_kp_record.sv
+kppath/skr_kp_path.sv
 top/skr_sift.sv

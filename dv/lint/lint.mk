@@ -12,11 +12,12 @@ lint_params = $(patsubst desc%,DESC_EN=%,$(word 1,$(subst _, ,$(1)))) \
 # Units are linted by their own tops while the top is not yet complete. One
 # module per file lets a file name give the module, and a unit top is a module
 # that no other file of the unit names. Every module of common is its own top.
-LINT_UNITS := common fetch filter detect seq refine arith orient desc window select
+LINT_UNITS := common fetch filter detect seq refine arith orient desc window select kppath
 # Units that import another unit's packages or modules list it here.
 LINT_DEPS.arith := refine
 LINT_DEPS.orient := refine arith
 LINT_DEPS.desc := refine arith
+LINT_DEPS.kppath := refine arith window orient desc select seq
 lint_files = $(addprefix $(LINT_RTL)/$(1)/,$(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*\#' -e '^[[:space:]]*//' $(LINT_RTL)/$(1)/$(1).f 2>/dev/null))
 lint_unit_tops = for file in $(filter-out %_pkg.sv,$(call lint_files,$(1))); do \
     module=$$(basename $$file .sv); \

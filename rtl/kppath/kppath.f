@@ -1,0 +1,1 @@
+skr_kp_path.sv
