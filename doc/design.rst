@@ -46,6 +46,8 @@ Units and folders
        rows of queued candidates), ``skr_kp_queue``, ``skr_select_ctrl``,
        ``skr_row_retain`` (the window's retention row), ``skr_kp_record``
        (header-only records)
+   * - ``rtl/kppath``
+     - ``skr_kp_path`` (candidate queue head to records)
    * - ``rtl/top``
      - ``skr_sift``
 
@@ -152,6 +154,43 @@ orientation unit hands one ``ori_job_t`` per peak, in ascending bin order,
 to the descriptor unit, which builds the record. In the build without the
 descriptor the orientation job goes straight to the header-only formatter ``skr_kp_record``.
 
+``skr_kp_path`` holds these units with the candidate stripe bases, the
+selector and its control, the keypoint queue, the window memory and the row
+retention, so the top only connects the front, the keypoint path and the
+writers. Its reset is the front reset of the top. Its ports besides clock and
+reset are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - use
+   * - ``i_frame_w``, ``i_frame_h``, ``i_contrast``, ``i_edge_ratio``,
+       ``i_budget``
+     - settings of the pass, static while the path is busy
+   * - ``i_freeze``, ``i_g_valid``, ``i_g``, ``o_freeze_req``
+     - Gaussian stream into the window memory, and its freeze request
+   * - ``i_cand_pulse``
+     - one clock per detected candidate
+   * - ``i_cand_valid``, ``o_cand_ready``, ``i_cand``
+     - candidate queue head
+   * - ``o_rec_valid``, ``i_rec_ready``, ``o_rec``
+     - record stream, in job order
+   * - ``o_rec_y_det``, ``o_rec_first_row``
+     - detected octave row of the record's keypoint and the first stored
+       row B of its stripe, valid with ``o_rec_valid``
+   * - ``o_refined``, ``o_refine_outcome``
+     - one clock per refiner result, with its outcome
+   * - ``o_drop_tile_cap``, ``o_drop_budget``, ``o_drop_no_peak``,
+       ``o_oriented``
+     - counter events, one clock each
+   * - ``o_busy``, ``o_idle``
+     - work in the orientation or record unit, and every unit idle
+
+The record units carry neither the detected row nor B. Both are pushed into
+an eight-entry FIFO when an orientation job is taken and popped with its
+record, which works because records leave in job order.
+
 The window memory serves the lattice reads of both units through one port
 per requester with valid/ready requests (``win_req_t``: the level and four
 lattice points in Q.16 octave pixels) and valid responses (``win_rsp_t``:
@@ -229,7 +268,7 @@ The refiner, reciprocal, arithmetic units, the orientation unit, the
 descriptor unit, the window memory and the selector have testbenches of
 their own as well as the top-level tests.
 
-In the top, ``skr_cand_rows`` records the stripe's first stored row B at
+Inside ``skr_kp_path``, ``skr_cand_rows`` records the stripe's first stored row B at
 each candidate and carries it through the candidate queue and the refiner,
 and the keypoint queue stores it with each keypoint. The orientation unit,
 the descriptor and the selector each hold keypoints of one stripe at a
