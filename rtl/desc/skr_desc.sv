@@ -4,25 +4,26 @@ module skr_desc
   import skr_arith_pkg::*;
   import skr_desc_pkg::*;
 (
-    input  logic     i_clk,
-    input  logic     i_rst_n,
-    input  dim_t     i_frame_w,    // octave size, for the checks only
-    input  dim_t     i_frame_h,
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  dim_t        i_frame_w,    // octave size, for the checks only
+    input  dim_t        i_frame_h,
     // ORIENTATION JOBS
-    input  logic     i_job_valid,
-    output logic     o_job_ready,
-    input  ori_job_t i_job,
+    input  logic        i_job_valid,
+    output logic        o_job_ready,
+    input  ori_job_t    i_job,
+    input  stored_row_t i_first_row,  // stripe base of every job inside
     // WINDOW READS
-    output logic     o_win_valid,
-    input  logic     i_win_ready,
-    output win_req_t o_win_req,
-    input  logic     i_rsp_valid,
-    input  win_rsp_t i_rsp,
+    output logic        o_win_valid,
+    input  logic        i_win_ready,
+    output win_req_t    o_win_req,
+    input  logic        i_rsp_valid,
+    input  win_rsp_t    i_rsp,
     // RECORDS
-    output logic     o_rec_valid,
-    input  logic     i_rec_ready,
-    output record_t  o_rec,
-    output logic     o_idle        // no job inside
+    output logic        o_rec_valid,
+    input  logic        i_rec_ready,
+    output record_t     o_rec,
+    output logic        o_idle        // no job inside
 );
 
   localparam int unsigned HEADER_DEPTH = 8;
@@ -100,6 +101,7 @@ module skr_desc
       .i_scale     (i_job.kp.scale),
       .i_level     (i_job.kp.level),
       .i_angle     (i_job.angle),
+      .i_first_row (i_first_row),
       .o_win_valid (o_win_valid),
       .i_win_ready (i_win_ready),
       .o_win_req   (o_win_req),

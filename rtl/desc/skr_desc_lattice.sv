@@ -5,27 +5,28 @@ module skr_desc_lattice
   import skr_kp_tables_pkg::*;
   import skr_desc_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // JOB
-    input  logic                   i_job_valid,
-    output logic                   o_job_ready,
-    input  dim_t                   i_x,           // final integer position
-    input  dim_t                   i_y,
-    input  offset_t                i_offset_x,
-    input  offset_t                i_offset_y,
-    input  logic     [       15:0] i_scale,
-    input  logic     [        1:0] i_level,
-    input  angle_t                 i_angle,
+    input  logic                      i_job_valid,
+    output logic                      o_job_ready,
+    input  dim_t                      i_x,           // final integer position
+    input  dim_t                      i_y,
+    input  offset_t                   i_offset_x,
+    input  offset_t                   i_offset_y,
+    input  logic        [       15:0] i_scale,
+    input  logic        [        1:0] i_level,
+    input  angle_t                    i_angle,
+    input  stored_row_t               i_first_row,
     // WINDOW READS
-    output logic                   o_win_valid,
-    input  logic                   i_win_ready,
-    output win_req_t               o_win_req,
+    output logic                      o_win_valid,
+    input  logic                      i_win_ready,
+    output win_req_t                  o_win_req,
     // HISTOGRAM ROWS FREED BY THE DRAIN
-    input  logic     [        1:0] i_drain_job,   // jobs drained, modulo 4
-    input  logic     [        2:0] i_drain_rows,  // rows of the next job already drained
-    input  logic     [SPATIAL-1:0] i_row_free,    // merged rows the drain may write at once
-    output logic                   o_idle
+    input  logic        [        1:0] i_drain_job,   // jobs drained, modulo 4
+    input  logic        [        2:0] i_drain_rows,  // rows of the next job already drained
+    input  logic        [SPATIAL-1:0] i_row_free,    // merged rows the drain may write at once
+    output logic                      o_idle
 );
 
   localparam int unsigned CORDIC_MAG_W = TRIG_W - 1;
@@ -252,6 +253,7 @@ module skr_desc_lattice
   always_comb begin
     automatic logic last_column = gi_r == LAST_GROUP;
     automatic logic last_row = gj_r == LAST_GROUP;
+    win_req_nxt.first_row = i_first_row;
     win_req_nxt.level = job_level_r;
     win_req_nxt.px[0] = cur_x_r;
     win_req_nxt.py[0] = cur_y_r;

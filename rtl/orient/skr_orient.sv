@@ -6,23 +6,24 @@ module skr_orient
   import skr_arith_pkg::angle_t;
   import skr_orient_pkg::*;
 (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    input  dim_t      i_frame_w,       // octave size, static while keypoints are inside
-    input  dim_t      i_frame_h,
-    input  logic      i_kp_valid,
-    output logic      o_kp_ready,
-    input  keypoint_t i_kp,
-    output logic      o_win_valid,
-    input  logic      i_win_ready,
-    output win_req_t  o_win_req,
-    input  logic      i_rsp_valid,
-    input  win_rsp_t  i_rsp,
-    output logic      o_job_valid,
-    input  logic      i_job_ready,
-    output ori_job_t  o_job,
-    output logic      o_drop_no_peak,  // pulse for a keypoint without a peak
-    output logic      o_idle           // no keypoint inside
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  dim_t        i_frame_w,       // octave size, static while keypoints are inside
+    input  dim_t        i_frame_h,
+    input  logic        i_kp_valid,
+    output logic        o_kp_ready,
+    input  keypoint_t   i_kp,
+    input  stored_row_t i_first_row,     // stripe base of every keypoint inside
+    output logic        o_win_valid,
+    input  logic        i_win_ready,
+    output win_req_t    o_win_req,
+    input  logic        i_rsp_valid,
+    input  win_rsp_t    i_rsp,
+    output logic        o_job_valid,
+    input  logic        i_job_ready,
+    output ori_job_t    o_job,
+    output logic        o_drop_no_peak,  // pulse for a keypoint without a peak
+    output logic        o_idle           // no keypoint inside
 );
 
   localparam int unsigned KP_W = $bits(keypoint_t);
@@ -76,6 +77,7 @@ module skr_orient
       .i_kp_valid (i_kp_valid),
       .o_kp_ready (o_kp_ready),
       .i_kp       (i_kp),
+      .i_first_row(i_first_row),
       .i_accept_ok(!kp_full),
       .i_start_ok (ahead_r - 2'(release_hist) <= 2'd1),
       .o_start    (start),

@@ -4,20 +4,21 @@ module skr_orient_issue
   import skr_orient_pkg::*;
   import skr_kp_tables_pkg::*;
 (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    input  logic      i_kp_valid,
-    output logic      o_kp_ready,
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  logic        i_kp_valid,
+    output logic        o_kp_ready,
     // Only the lattice fields are read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  keypoint_t i_kp,
+    input  keypoint_t   i_kp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      i_accept_ok,  // the keypoint queue has room
-    input  logic      i_start_ok,   // the histograms can take one more keypoint
-    output logic      o_start,
-    output logic      o_win_valid,
-    input  logic      i_win_ready,
-    output win_req_t  o_win_req
+    input  stored_row_t i_first_row,
+    input  logic        i_accept_ok,  // the keypoint queue has room
+    input  logic        i_start_ok,   // the histograms can take one more keypoint
+    output logic        o_start,
+    output logic        o_win_valid,
+    input  logic        i_win_ready,
+    output win_req_t    o_win_req
 );
 
   localparam int unsigned OFFSET_SHIFT = 4;  // Q.20 offset to Q.16
@@ -169,16 +170,17 @@ module skr_orient_issue
   end
 
   // Points (i, j), (i + 1, j), (i, j + 1), (i + 1, j + 1)
-  assign o_win_valid     = issuing_r;
-  assign o_win_req.level = level_r;
-  assign o_win_req.px[0] = px0_r;
-  assign o_win_req.px[1] = px1_r;
-  assign o_win_req.px[2] = px0_r;
-  assign o_win_req.px[3] = px1_r;
-  assign o_win_req.py[0] = py0_r;
-  assign o_win_req.py[1] = py0_r;
-  assign o_win_req.py[2] = py1_r;
-  assign o_win_req.py[3] = py1_r;
+  assign o_win_valid         = issuing_r;
+  assign o_win_req.first_row = i_first_row;
+  assign o_win_req.level     = level_r;
+  assign o_win_req.px[0]     = px0_r;
+  assign o_win_req.px[1]     = px1_r;
+  assign o_win_req.px[2]     = px0_r;
+  assign o_win_req.px[3]     = px1_r;
+  assign o_win_req.py[0]     = py0_r;
+  assign o_win_req.py[1]     = py0_r;
+  assign o_win_req.py[2]     = py1_r;
+  assign o_win_req.py[3]     = py1_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -300,7 +300,10 @@ package skr_pkg;
   localparam int unsigned WIN_POINTS = 4;
   typedef logic signed [LATTICE_W-1:0] lattice_t;
   typedef logic [SAMPLE_W-1:0] sample_t;
+  localparam int unsigned STORED_ROW_W = 16;  // stored-row counter of the window memory
+  typedef logic [STORED_ROW_W-1:0] stored_row_t;  // runs on modulo 2^16
   typedef struct packed {
+    stored_row_t first_row;  // stripe's first stored row, B
     logic [1:0] level;  // 1 to 3
     lattice_t [WIN_POINTS-1:0] px;
     lattice_t [WIN_POINTS-1:0] py;

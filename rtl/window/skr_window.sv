@@ -17,13 +17,11 @@ module skr_window
     output logic        o_desc_ready,
     input  logic        i_desc_valid,
     input  win_req_t    i_desc_req,
-    input  row_count_t  i_desc_first_row,
     output logic        o_desc_rsp_valid,
     output win_rsp_t    o_desc_rsp,
     output logic        o_ori_ready,
     input  logic        i_ori_valid,
     input  win_req_t    i_ori_req,
-    input  row_count_t  i_ori_first_row,
     output logic        o_ori_rsp_valid,
     output win_rsp_t    o_ori_rsp,
     output logic        o_idle
@@ -71,18 +69,16 @@ module skr_window
 
   // PORT ARBITRATION
   // The descriptor port goes first. Both wait while the bank stage waits.
-  logic       hold;
-  logic       req_valid;
-  logic       req_port;
-  win_req_t   req;
-  row_count_t req_first_row;
+  logic     hold;
+  logic     req_valid;
+  logic     req_port;
+  win_req_t req;
 
   assign o_desc_ready = !hold;
   assign o_ori_ready = !hold && !i_desc_valid;
   assign req_valid = !hold && (i_desc_valid || i_ori_valid);
   assign req_port = i_desc_valid ? PORT_DESC : PORT_ORI;
   assign req = i_desc_valid ? i_desc_req : i_ori_req;
-  assign req_first_row = i_desc_valid ? i_desc_first_row : i_ori_first_row;
 
   // READ ADDRESSING
   logic                                bank_valid;
@@ -97,29 +93,28 @@ module skr_window
   logic                                read_busy;
 
   skr_window_read u_read (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_hold         (hold),
-      .i_frame_w      (i_frame_w),
-      .i_frame_h      (i_frame_h),
-      .i_req_valid    (req_valid),
-      .i_req_port     (req_port),
-      .i_req          (req),
-      .i_req_first_row(req_first_row),
-      .i_newest_pair  (newest_pair),
-      .i_newest_slot  (newest_slot),
-      .o_x0_slot      (x0_slot),
-      .i_x0           (x0),
-      .o_busy         (read_busy),
-      .o_bank_valid   (bank_valid),
-      .o_bank_port    (bank_port),
-      .o_bank_level   (bank_level),
-      .o_bank_mask    (bank_mask),
-      .o_bank_addr    (bank_addr),
-      .o_pix_bank     (pix_bank),
-      .o_pix_sub      (pix_sub),
-      .o_frac_x       (frac_x),
-      .o_frac_y       (frac_y)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_hold       (hold),
+      .i_frame_w    (i_frame_w),
+      .i_frame_h    (i_frame_h),
+      .i_req_valid  (req_valid),
+      .i_req_port   (req_port),
+      .i_req        (req),
+      .i_newest_pair(newest_pair),
+      .i_newest_slot(newest_slot),
+      .o_x0_slot    (x0_slot),
+      .i_x0         (x0),
+      .o_busy       (read_busy),
+      .o_bank_valid (bank_valid),
+      .o_bank_port  (bank_port),
+      .o_bank_level (bank_level),
+      .o_bank_mask  (bank_mask),
+      .o_bank_addr  (bank_addr),
+      .o_pix_bank   (pix_bank),
+      .o_pix_sub    (pix_sub),
+      .o_frac_x     (frac_x),
+      .o_frac_y     (frac_y)
   );
 
   // WRITE QUEUES AND BANKS

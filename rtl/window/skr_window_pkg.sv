@@ -7,12 +7,12 @@ package skr_window_pkg;
   localparam int unsigned WIN_ROWS = 80;
   localparam int unsigned NUM_SLOTS = WIN_ROWS / 2;  // one slot per row pair
   localparam int unsigned SLOT_W = $clog2(NUM_SLOTS);
-  localparam int unsigned ROW_COUNT_W = 16;
+  localparam int unsigned ROW_COUNT_W = STORED_ROW_W;
   localparam int unsigned PAIR_COUNT_W = ROW_COUNT_W - 1;
   localparam int unsigned STRIPE_ROW_STEP = 32;  // each stripe's first row counter
   localparam int unsigned STRIPE_PAIR_STEP = STRIPE_ROW_STEP / 2;
 
-  typedef logic [ROW_COUNT_W-1:0] row_count_t;  // runs on modulo 2^16
+  typedef stored_row_t row_count_t;
   typedef logic [PAIR_COUNT_W-1:0] pair_count_t;
   typedef logic [SLOT_W-1:0] slot_t;
 

@@ -5,13 +5,12 @@ module skr_window_read
 (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
-    input  logic                                 i_hold,           // bank stage waits for a write
+    input  logic                                 i_hold,         // bank stage waits for a write
     input  dim_t                                 i_frame_w,
     input  dim_t                                 i_frame_h,
     input  logic                                 i_req_valid,
-    input  logic                                 i_req_port,       // 1 for the orientation port
+    input  logic                                 i_req_port,     // 1 for the orientation port
     input  win_req_t                             i_req,
-    input  row_count_t                           i_req_first_row,
     input  pair_count_t                          i_newest_pair,
     input  slot_t                                i_newest_slot,
     output slot_t                                o_x0_slot,
@@ -40,7 +39,6 @@ module skr_window_read
   logic r0_valid_r;
   logic r0_port_r;
   win_req_t r0_req_r;
-  row_count_t r0_first_row_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) r0_valid_r <= 1'b0;
@@ -49,9 +47,8 @@ module skr_window_read
 
   always_ff @(posedge i_clk) begin
     if (advance && i_req_valid) begin
-      r0_port_r      <= i_req_port;
-      r0_req_r       <= i_req;
-      r0_first_row_r <= i_req_first_row;
+      r0_port_r <= i_req_port;
+      r0_req_r  <= i_req;
     end
   end
 
@@ -81,7 +78,7 @@ module skr_window_read
     if (advance && r0_valid_r) begin
       r1_port_r       <= r0_port_r;
       r1_level_r      <= r0_req_r.level;
-      r1_first_pair_r <= r0_first_row_r[ROW_COUNT_W-1:1];
+      r1_first_pair_r <= r0_req_r.first_row[ROW_COUNT_W-1:1];
       for (int point = 0; point < WIN_POINTS; point++) begin
         r1_int_x_r[point]  <= pos_int_t'(sum_x[point][SUM_W-2:2*FRAC_W]);
         r1_int_y_r[point]  <= pos_int_t'(sum_y[point][SUM_W-2:2*FRAC_W]);
@@ -285,7 +282,7 @@ module skr_window_read
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_first_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r0_valid_r |-> r0_first_row_r[$clog2(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r0_valid_r |-> r0_req_r.first_row[$clog2(
       STRIPE_ROW_STEP
   )-1:0] == '0)
   else $error("skr_window_read: first row of a stripe is not a multiple of 32");

@@ -80,6 +80,7 @@ module tb_skr_desc;
   logic job_valid;
   logic job_ready;
   ori_job_t job;
+  stored_row_t first_row;
   logic win_valid;
   logic win_ready;
   win_req_t win_req;
@@ -100,6 +101,7 @@ module tb_skr_desc;
       .i_job_valid(job_valid),
       .o_job_ready(job_ready),
       .i_job      (job),
+      .i_first_row(first_row),
       .o_win_valid(win_valid),
       .i_win_ready(win_ready),
       .o_win_req  (win_req),
@@ -199,6 +201,7 @@ module tb_skr_desc;
       fail({"model has no scale images for ", scene});
       return;
     end
+    first_row = stored_row_t'($urandom_range(2047, 0) * 32);
     ok = 1;
   endtask
 
@@ -509,6 +512,7 @@ module tb_skr_desc;
           automatic int gi = request_group % 9;
           automatic int gj = request_group / 9;
           if (int'(win_req.level) != lattices[0].level) fail("window read of the wrong level");
+          if (win_req.first_row != first_row) fail("window read of the wrong stripe base");
           check_point(lattices[0], 2 * gi, 2 * gj, win_req.px[0], win_req.py[0], 0);
           check_point(lattices[0], 2 * gi + 1, 2 * gj, win_req.px[1], win_req.py[1], 1);
           check_point(lattices[0], 2 * gi, 2 * gj + 1, win_req.px[2], win_req.py[2], 2);
@@ -738,9 +742,10 @@ module tb_skr_desc;
     if (!$value$plusargs("JOBS=%d", random_jobs)) random_jobs = 40;
     void'($value$plusargs("CASES=%s", cases_dir));
     void'($urandom(seed));
-    rst_n   = 1'b0;
-    frame_w = '0;
-    frame_h = '0;
+    rst_n     = 1'b0;
+    frame_w   = '0;
+    frame_h   = '0;
+    first_row = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);

@@ -74,23 +74,24 @@ module tb_skr_orient;
   } pending_t;
 
   // SIGNALS
-  logic      clk;
-  logic      rst_n;
-  dim_t      frame_w;
-  dim_t      frame_h;
-  logic      kp_valid;
-  logic      kp_ready;
-  keypoint_t kp;
-  logic      win_valid;
-  logic      win_ready;
-  win_req_t  win_req;
-  logic      rsp_valid;
-  win_rsp_t  rsp;
-  logic      job_valid;
-  logic      job_ready;
-  ori_job_t  job;
-  logic      drop_no_peak;
-  logic      idle;
+  logic        clk;
+  logic        rst_n;
+  dim_t        frame_w;
+  dim_t        frame_h;
+  logic        kp_valid;
+  logic        kp_ready;
+  keypoint_t   kp;
+  stored_row_t first_row;
+  logic        win_valid;
+  logic        win_ready;
+  win_req_t    win_req;
+  logic        rsp_valid;
+  win_rsp_t    rsp;
+  logic        job_valid;
+  logic        job_ready;
+  ori_job_t    job;
+  logic        drop_no_peak;
+  logic        idle;
 
   skr_orient u_dut (
       .i_clk         (clk),
@@ -100,6 +101,7 @@ module tb_skr_orient;
       .i_kp_valid    (kp_valid),
       .o_kp_ready    (kp_ready),
       .i_kp          (kp),
+      .i_first_row   (first_row),
       .o_win_valid   (win_valid),
       .i_win_ready   (win_ready),
       .o_win_req     (win_req),
@@ -401,8 +403,9 @@ module tb_skr_orient;
     skr_model_reg_write(int'(REG_RING_SIZE), 65535);
     code = skr_model_run(0, 0);
     if (code != 0) fail($sformatf("model configuration code %0d for %s", code, name));
-    frame_w = dim_t'(width);
-    frame_h = dim_t'(height);
+    frame_w   = dim_t'(width);
+    frame_h   = dim_t'(height);
+    first_row = stored_row_t'(rand_range(0, 2047) * 32);
   endtask
 
   // Runs every queued keypoint through the unit and waits for its events.
@@ -459,6 +462,9 @@ module tb_skr_orient;
       win_ready = rand_range(1, 100) > stall_percent;
       if (win_valid && win_ready) begin
         automatic longint due = cycle + rand_range(latency_min, latency_max);
+        if (win_req.first_row != first_row) begin
+          fail($sformatf("read of stripe base %0d, expected %0d", win_req.first_row, first_row));
+        end
         if (due <= last_due) due = last_due + 1;
         last_due = due;
         responses.push_back('{due: due, rsp: serve(win_req)});
@@ -589,6 +595,7 @@ module tb_skr_orient;
     job_ready = 1'b0;
     frame_w = '0;
     frame_h = '0;
+    first_row = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 

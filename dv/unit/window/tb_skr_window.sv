@@ -57,7 +57,6 @@ module tb_skr_window;
   logic        [NUM_PORTS-1:0] ready;
   logic        [NUM_PORTS-1:0] req_valid;
   win_req_t    [NUM_PORTS-1:0] req;
-  row_count_t  [NUM_PORTS-1:0] req_first_row;
   logic        [NUM_PORTS-1:0] rsp_valid;
   win_rsp_t    [NUM_PORTS-1:0] rsp;
   logic                        idle;
@@ -87,13 +86,11 @@ module tb_skr_window;
       .o_desc_ready    (ready[PORT_DESC]),
       .i_desc_valid    (req_valid[PORT_DESC]),
       .i_desc_req      (req[PORT_DESC]),
-      .i_desc_first_row(req_first_row[PORT_DESC]),
       .o_desc_rsp_valid(rsp_valid[PORT_DESC]),
       .o_desc_rsp      (rsp[PORT_DESC]),
       .o_ori_ready     (ready[PORT_ORI]),
       .i_ori_valid     (req_valid[PORT_ORI]),
       .i_ori_req       (req[PORT_ORI]),
-      .i_ori_first_row (req_first_row[PORT_ORI]),
       .o_ori_rsp_valid (rsp_valid[PORT_ORI]),
       .o_ori_rsp       (rsp[PORT_ORI]),
       .o_idle          (idle)
@@ -108,7 +105,6 @@ module tb_skr_window;
   // A job stands for one keypoint: reads around a centre, in one stripe, on one port.
   typedef struct {
     int       port;
-    int       first_row;         // counter value of the stripe's row 0
     int       reserve;           // counter value of the lowest row the job may read
     int       need;              // counter value of the highest row it reads
     int       count;
@@ -330,7 +326,6 @@ module tb_skr_window;
       centre_x = rand_range(x0, xe - 1);
     end
     job.port = rand_range(0, NUM_PORTS - 1);
-    job.first_row = stripe_first_row;
     job.count = rand_range(reads_min, reads_max);
     job.issued = 0;
     job.answered = 0;
@@ -338,6 +333,7 @@ module tb_skr_window;
       bit outside = 0;
       job.reads[index] = hammer ? make_wide_read(level, centre_x, centre_y) :
           make_read(level, centre_x, centre_y, radius);
+      job.reads[index].first_row = row_count_t'(stripe_first_row);
       for (int point = 0; point < WIN_POINTS; point++) begin
         int row_low = row_of(job.reads[index].py[point]);
         int col_low = row_of(job.reads[index].px[point]);
@@ -651,7 +647,6 @@ module tb_skr_window;
               presenting_job[port] = index;
               req_valid[port] = 1'b1;
               req[port] = job.reads[job.issued];
-              req_first_row[port] = row_count_t'(job.first_row);
             end
             break;
           end
@@ -703,7 +698,6 @@ module tb_skr_window;
     other_req = 1'b0;
     oldest_row = '0;
     req_valid = '0;
-    req_first_row = '0;
     frame_w = '0;
     frame_h = '0;
     for (int port = 0; port < NUM_PORTS; port++) presenting[port] = 0;
