@@ -192,8 +192,9 @@ an eight-entry FIFO when an orientation job is taken and popped with its
 record, which works because records leave in job order.
 
 The window memory serves the lattice reads of both units through one port
-per requester with valid/ready requests (``win_req_t``: the level and four
-lattice points in Q.16 octave pixels) and valid responses (``win_rsp_t``:
+per requester with valid/ready requests (``win_req_t``: the first stored
+row B of the keypoint's stripe, the level and four lattice points in Q.16
+octave pixels) and valid responses (``win_rsp_t``:
 four 18-bit samples L as the algorithm specification defines them, with
 the clamp to the octave applied in the window memory). The four points of
 a request are the 2x2 group (i, j), (i + 1, j), (i, j + 1), (i + 1, j + 1)
@@ -253,9 +254,10 @@ reset), and ``o_first_row`` gives B from the stripe's first pair on. An
 odd-height stripe also uses B + H_o for the copy of its last row.
 ``o_newest_row`` is the odd row of the newest row pair whose quads are all
 in the banks, and a requester may read rows up to it. A requester marks
-each keypoint with B when it is detected and gives B with every request on
-``i_desc_first_row`` or ``i_ori_first_row``, because rows of two or three
-stripes can sit in the window together. Storing the pair that holds row n
+each keypoint with B when it is detected and gives B in every request,
+because rows of two or three stripes can sit in the window together. The
+orientation and descriptor units take B on ``i_first_row``, which must hold
+while they have keypoints inside, and copy it into their requests. Storing the pair that holds row n
 overwrites rows n - 80 and n - 79, so ``o_freeze_req`` is raised from a
 flop whenever one of the next four pairs the front can still deliver would
 overwrite a row at or after ``i_oldest_row``. A response leaves 11 clocks
