@@ -1,4 +1,5 @@
 pkg/skr_pkg.sv
+common/skr_ram_pkg.sv
 common/skr_ram_sp.sv
 common/skr_ram_1r1w.sv
 common/skr_fifo.sv

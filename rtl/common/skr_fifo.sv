@@ -58,7 +58,8 @@ module skr_fifo #(
       end
     end
 
-    assign o_data  = mem[rd_ptr_r];
+    // The pointer wraps at DEPTH - 1, and the guard keeps a read past the end out of the netlist.
+    assign o_data  = (32'(rd_ptr_r) < DEPTH) ? mem[rd_ptr_r] : '0;
     assign o_empty = (count_r == '0);
 
   end else begin : g_ram
@@ -117,6 +118,7 @@ module skr_fifo #(
         .WIDTH(WIDTH)
     ) u_ram (
         .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_rd_en  (ram_rd_en),
         .i_rd_addr(rd_ptr_r),
         .o_rd_data(ram_rd_data),

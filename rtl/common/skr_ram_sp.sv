@@ -1,10 +1,13 @@
 // One-port RAM, flops up to 4,096 bits and ASAP7 fakeram macros above.
-module skr_ram_sp #(
+module skr_ram_sp
+  import skr_ram_pkg::*;
+#(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic              i_en,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_addr,
@@ -12,134 +15,51 @@ module skr_ram_sp #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
-  // MACRO CHOICE
-  localparam int unsigned FLOP_BITS = 4096;
-  localparam int unsigned NUM_SHAPES = 9;
-
-  typedef enum int unsigned {
-    SHAPE_256X256 = 0,
-    SHAPE_64X256  = 1,
-    SHAPE_2048X39 = 2,
-    SHAPE_256X32  = 3,
-    SHAPE_256X34  = 4,
-    SHAPE_128X64  = 5,
-    SHAPE_64X21   = 6,
-    SHAPE_64X25   = 7,
-    SHAPE_64X28   = 8
-  } shape_e;
-
-  function automatic int unsigned shape_depth(input int unsigned shape);
-    case (shape)
-      SHAPE_256X256: return 256;
-      SHAPE_64X256:  return 64;
-      SHAPE_2048X39: return 2048;
-      SHAPE_256X32:  return 256;
-      SHAPE_256X34:  return 256;
-      SHAPE_128X64:  return 128;
-      default:       return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(input int unsigned shape);
-    case (shape)
-      SHAPE_256X256: return 256;
-      SHAPE_64X256:  return 256;
-      SHAPE_2048X39: return 39;
-      SHAPE_256X32:  return 32;
-      SHAPE_256X34:  return 34;
-      SHAPE_128X64:  return 64;
-      SHAPE_64X21:   return 21;
-      SHAPE_64X25:   return 25;
-      default:       return 28;
-    endcase
-  endfunction
-
-  // Macro areas in um2 from the PDK's Liberty files, scaled by 1,000.
-  function automatic longint unsigned shape_area(input int unsigned shape);
-    case (shape)
-      SHAPE_256X256: return 2751883;
-      SHAPE_64X256:  return 1517411;
-      SHAPE_2048X39: return 3353857;
-      SHAPE_256X32:  return 343985;
-      SHAPE_256X34:  return 365484;
-      SHAPE_128X64:  return 343985;
-      SHAPE_64X21:   return 56435;
-      SHAPE_64X25:   return 67185;
-      default:       return 75247;
-    endcase
-  endfunction
-
-  function automatic longint unsigned shape_cost(input int unsigned shape);
-    longint unsigned rows;
-    longint unsigned cols;
-    longint unsigned tile_depth;
-    longint unsigned tile_width;
-    tile_depth = 64'(shape_depth(shape));
-    tile_width = 64'(shape_width(shape));
-    rows = (64'(DEPTH) + tile_depth - 1) / tile_depth;
-    cols = (64'(WIDTH) + tile_width - 1) / tile_width;
-    return rows * cols * shape_area(shape);
-  endfunction
-
-  function automatic int unsigned best_shape();
-    int unsigned best;
-    best = 0;
-    for (int unsigned shape = 1; shape < NUM_SHAPES; shape++) begin
-      if (shape_cost(shape) < shape_cost(best)) best = shape;
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned SHAPE = best_shape();
+  // TILING
+  localparam shape_e SHAPE = choose_shape(DEPTH, WIDTH, 1'b0);
   localparam int unsigned TILE_DEPTH = shape_depth(SHAPE);
   localparam int unsigned TILE_WIDTH = shape_width(SHAPE);
   localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
-  localparam int unsigned TILE_ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-  localparam int unsigned TILE_COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-  localparam int unsigned ROW_SEL_W = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
+  localparam int unsigned TILE_ROWS = tile_rows(SHAPE, DEPTH);
+  localparam int unsigned TILE_COLS = tile_cols(SHAPE, WIDTH);
+  localparam int unsigned PAD_WIDTH = TILE_COLS * TILE_WIDTH;
 
   if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flops
 
     // FLOP ARRAY
     logic [WIDTH-1:0] mem[DEPTH];
+    logic unused_reset;
     logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_clk) begin
       if (i_en && i_we) mem[i_addr] <= i_wdata;
-      if (i_en && !i_we) rdata_r <= mem[i_addr];
+      if (i_en && !i_we) rdata_r <= (32'(i_addr) < DEPTH) ? mem[i_addr] : '0;
     end
 
     assign o_rdata = rdata_r;
+    assign unused_reset = i_rst_n;
 
   end else begin : g_macros
 
-    // TILES
-    localparam int unsigned PAD_WIDTH = TILE_COLS * TILE_WIDTH;
-
     logic [TILE_ADDR_W-1:0] tile_addr;
-    logic [  ROW_SEL_W-1:0] row_sel;
-    logic [  ROW_SEL_W-1:0] row_sel_r;
+    logic [  TILE_ROWS-1:0] row_hit;
     logic [  PAD_WIDTH-1:0] wdata_pad;
     logic [  PAD_WIDTH-1:0] rdata_row [TILE_ROWS];
 
-    assign tile_addr = i_addr[TILE_ADDR_W-1:0];
+    assign tile_addr = TILE_ADDR_W'(i_addr);
     assign wdata_pad = PAD_WIDTH'(i_wdata);
 
-    if (TILE_ROWS > 1) begin : g_row_sel
-      assign row_sel = ROW_SEL_W'(i_addr >> TILE_ADDR_W);
-    end else begin : g_one_row
-      assign row_sel = '0;
-    end
-
-    // The row of the last read steers the output, so read data holds across writes.
-    always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) row_sel_r <= row_sel;
+    // An address past the last row selects no row.
+    always_comb begin
+      for (int row = 0; row < TILE_ROWS; row++) begin
+        row_hit[row] = (TILE_ROWS == 1) || (32'(i_addr) >> TILE_ADDR_W == row);
+      end
     end
 
     for (genvar row = 0; row < TILE_ROWS; row++) begin : g_row
       logic tile_en;
 
-      assign tile_en = i_en && (row_sel == ROW_SEL_W'(row));
+      assign tile_en = i_en && row_hit[row];
 
       for (genvar col = 0; col < TILE_COLS; col++) begin : g_col
         logic [TILE_WIDTH-1:0] tile_wdata;
@@ -149,27 +69,7 @@ module skr_ram_sp #(
         assign rdata_row[row][col*TILE_WIDTH+:TILE_WIDTH] = tile_rdata;
 
         case (SHAPE)
-          SHAPE_256X256: begin : g_256x256
-            fakeram7_256x256 u_macro (
-                .clk    (i_clk),
-                .ce_in  (tile_en),
-                .we_in  (i_we),
-                .addr_in(tile_addr),
-                .wd_in  (tile_wdata),
-                .rd_out (tile_rdata)
-            );
-          end
-          SHAPE_64X256: begin : g_64x256
-            fakeram7_64x256 u_macro (
-                .clk    (i_clk),
-                .ce_in  (tile_en),
-                .we_in  (i_we),
-                .addr_in(tile_addr),
-                .wd_in  (tile_wdata),
-                .rd_out (tile_rdata)
-            );
-          end
-          SHAPE_2048X39: begin : g_2048x39
+          FAKERAM7_2048X39: begin : g_2048x39
             fakeram7_2048x39 u_macro (
                 .clk    (i_clk),
                 .ce_in  (tile_en),
@@ -179,8 +79,8 @@ module skr_ram_sp #(
                 .rd_out (tile_rdata)
             );
           end
-          SHAPE_256X32: begin : g_256x32
-            fakeram7_256x32 u_macro (
+          FAKERAM7_256X256: begin : g_256x256
+            fakeram7_256x256 u_macro (
                 .clk    (i_clk),
                 .ce_in  (tile_en),
                 .we_in  (i_we),
@@ -189,7 +89,37 @@ module skr_ram_sp #(
                 .rd_out (tile_rdata)
             );
           end
-          SHAPE_256X34: begin : g_256x34
+          FAKERAM7_64X256: begin : g_64x256
+            fakeram7_64x256 u_macro (
+                .clk    (i_clk),
+                .ce_in  (tile_en),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          FAKERAM_256X128: begin : g_256x128
+            fakeram_256x128 u_macro (
+                .clk    (i_clk),
+                .ce_in  (tile_en),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          FAKERAM_256X64: begin : g_256x64
+            fakeram_256x64 u_macro (
+                .clk    (i_clk),
+                .ce_in  (tile_en),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          FAKERAM7_256X34: begin : g_256x34
             fakeram7_256x34 u_macro (
                 .clk    (i_clk),
                 .ce_in  (tile_en),
@@ -199,7 +129,17 @@ module skr_ram_sp #(
                 .rd_out (tile_rdata)
             );
           end
-          SHAPE_128X64: begin : g_128x64
+          FAKERAM7_256X32: begin : g_256x32
+            fakeram7_256x32 u_macro (
+                .clk    (i_clk),
+                .ce_in  (tile_en),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          FAKERAM7_128X64: begin : g_128x64
             fakeram7_128x64 u_macro (
                 .clk    (i_clk),
                 .ce_in  (tile_en),
@@ -209,8 +149,8 @@ module skr_ram_sp #(
                 .rd_out (tile_rdata)
             );
           end
-          SHAPE_64X21: begin : g_64x21
-            fakeram7_64x21 u_macro (
+          FAKERAM_512X8: begin : g_512x8
+            fakeram_512x8 u_macro (
                 .clk    (i_clk),
                 .ce_in  (tile_en),
                 .we_in  (i_we),
@@ -219,7 +159,17 @@ module skr_ram_sp #(
                 .rd_out (tile_rdata)
             );
           end
-          SHAPE_64X25: begin : g_64x25
+          FAKERAM7_64X28: begin : g_64x28
+            fakeram7_64x28 u_macro (
+                .clk    (i_clk),
+                .ce_in  (tile_en),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          FAKERAM7_64X25: begin : g_64x25
             fakeram7_64x25 u_macro (
                 .clk    (i_clk),
                 .ce_in  (tile_en),
@@ -229,9 +179,39 @@ module skr_ram_sp #(
                 .rd_out (tile_rdata)
             );
           end
+          FAKERAM_32X46: begin : g_32x46
+            fakeram_32x46 u_macro (
+                .clk    (i_clk),
+                .ce_in  (tile_en),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          FAKERAM_64X22: begin : g_64x22
+            fakeram_64x22 u_macro (
+                .clk    (i_clk),
+                .ce_in  (tile_en),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          FAKERAM7_64X21: begin : g_64x21
+            fakeram7_64x21 u_macro (
+                .clk    (i_clk),
+                .ce_in  (tile_en),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
           default:
-          begin : g_64x28
-            fakeram7_64x28 u_macro (
+          begin : g_64x20
+            fakeram_64x20 u_macro (
                 .clk    (i_clk),
                 .ce_in  (tile_en),
                 .we_in  (i_we),
@@ -245,7 +225,35 @@ module skr_ram_sp #(
     end
 
     // OUTPUT
-    assign o_rdata = rdata_row[row_sel_r][WIDTH-1:0];
+    if (TILE_ROWS == 1) begin : g_one_row
+
+      logic unused_reset;
+
+      assign o_rdata = rdata_row[0][WIDTH-1:0];
+      assign unused_reset = i_rst_n;
+
+    end else begin : g_row_select
+
+      // The row of the last read steers the output, so read data holds across
+      // writes. It is reset, which makes the output zero until the first read.
+      logic [TILE_ROWS-1:0] rd_row_r;
+      logic [PAD_WIDTH-1:0] rdata_sel;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) rd_row_r <= '0;
+        else if (i_en && !i_we) rd_row_r <= row_hit;
+      end
+
+      always_comb begin
+        rdata_sel = '0;
+        for (int row = 0; row < TILE_ROWS; row++) begin
+          rdata_sel = rdata_sel | (rdata_row[row] & {PAD_WIDTH{rd_row_r[row]}});
+        end
+      end
+
+      assign o_rdata = rdata_sel[WIDTH-1:0];
+
+    end
 
   end
 
@@ -256,12 +264,8 @@ module skr_ram_sp #(
     else $error("skr_ram_sp: DEPTH must be at least 2");
   end
 
-  property p_addr_in_range;
-    @(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH);
-  endproperty
-
   a_addr_in_range :
-  assert property (p_addr_in_range)
+  assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH))
   else $error("skr_ram_sp: address out of range");
 `endif
 

@@ -70,6 +70,7 @@ module skr_desc_norm
       .WIDTH($bits(hist_group_t))
   ) u_hist_store (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (s_read),
       .i_rd_addr(s_step_r),
       .o_rd_data(h_data),
@@ -151,6 +152,7 @@ module skr_desc_norm
       .WIDTH($bits(norm_group_t))
   ) u_norm_store (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (a_read),
       .i_rd_addr({a_cur_bank_r, a_step_r}),
       .o_rd_data(v_data),
@@ -295,6 +297,7 @@ module skr_desc_norm
       .WIDTH($bits(clamp_group_t))
   ) u_clamp_store (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (b_read),
       .i_rd_addr({b_cur_bank_r, b_step_r}),
       .o_rd_data(abuf_data),

@@ -75,6 +75,7 @@ module skr_cand_queue
       .WIDTH(CAND_W)
   ) u_ram (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (rd_en),
       .i_rd_addr(rd_ptr_r),
       .o_rd_data(o_cand),

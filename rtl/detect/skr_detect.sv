@@ -183,6 +183,7 @@ module skr_detect
       .WIDTH($bits(dog_line_t))
   ) u_line (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (line_rd_en),
       .i_rd_addr(dog_addr_r),
       .o_rd_data(line_rd_data),
@@ -196,6 +197,7 @@ module skr_detect
       .WIDTH($bits(dog_line_t))
   ) u_edge (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (edge_rd_en),
       .i_rd_addr(dog_edge_addr_r),
       .o_rd_data(edge_rd_data),

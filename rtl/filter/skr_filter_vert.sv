@@ -90,6 +90,7 @@ module skr_filter_vert
       .WIDTH(LINE_WIDTH)
   ) u_line (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (line_rd_en),
       .i_rd_addr(in_tag_r.pair),
       .o_rd_data(line_rd_data),

@@ -65,6 +65,7 @@ module skr_refine
       .WIDTH(BOX_W)
   ) u_snapshots (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (fit_reissue),
       .i_rd_addr(fit_tag.slot[SNAPSHOT_ADDR_W-1:0]),
       .o_rd_data(stored_bits),
@@ -269,6 +270,7 @@ module skr_refine
       .WIDTH(RES_W)
   ) u_results (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (res_rd_en),
       .i_rd_addr(head_r),
       .o_rd_data(res_rd_bits),

@@ -404,6 +404,7 @@ module skr_select
         .WIDTH($bits(keypoint_t))
     ) u_store (
         .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_rd_en  (rd_en_r),
         .i_rd_addr(rd_addr_r),
         .o_rd_data(store_rd_data),

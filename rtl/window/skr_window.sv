@@ -179,6 +179,7 @@ module skr_window
         .WIDTH($bits(bank_word_t))
     ) u_bank (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (i_rst_n && (read_wanted[bank] || write_en[bank])),
         .i_we   (write_en[bank]),
         .i_addr (addr),

@@ -120,6 +120,7 @@ module skr_window_write
       .WIDTH($bits(level_pair_t))
   ) u_staging (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (take && (stage_even || row_y[0])),
       .i_we   (stage_even),
       .i_addr (quad_col),

@@ -7,6 +7,7 @@ module tb_skr_common;
   logic rst_n;
   int unsigned seed;
   int errors;
+  int shape_errors;
 
   initial begin
     clk = 1'b0;
@@ -24,9 +25,43 @@ module tb_skr_common;
     if (u_fifo_flops.full_cycles == 0 || u_fifo_ram.full_cycles == 0 ||
         u_fifo_ram_pow2.full_cycles == 0)
       errors++;
+    errors += shape_errors;
     if (errors == 0) $display("PASS tb_skr_common");
     else $fatal(1, "FAIL tb_skr_common: %0d errors", errors);
     $finish;
+  end
+
+  // SHAPE CHOICE
+  // Tilings of the design's arrays and of the planned merge stores, worked out by
+  // hand from the rule in skr_ram_pkg.
+  task automatic check_shape(input string name, input int unsigned depth, input int unsigned width,
+                             input bit is_1r1w, input skr_ram_pkg::shape_e expected,
+                             input int unsigned expected_count);
+    skr_ram_pkg::shape_e shape;
+    int unsigned count;
+    shape = skr_ram_pkg::choose_shape(depth, width, is_1r1w);
+    count = skr_ram_pkg::tile_count(shape, depth, width);
+    $display("shape %s %0dx%0d: %s x %0d", name, depth, width, shape.name(), count);
+    if (shape != expected || count != expected_count) begin
+      shape_errors++;
+      $error("shape %s: %s x %0d, expected %s x %0d", name, shape.name(), count, expected.name(),
+             expected_count);
+    end
+  endtask
+
+  initial begin
+    shape_errors = 0;
+    check_shape("window bank", 760, 192, 1'b0, skr_ram_pkg::FAKERAM7_256X256, 3);
+    check_shape("window staging", 296, 96, 1'b0, skr_ram_pkg::FAKERAM_256X128, 2);
+    check_shape("base line half", 156, 960, 1'b0, skr_ram_pkg::FAKERAM7_256X256, 4);
+    check_shape("DoG line", 256, 680, 1'b1, skr_ram_pkg::FAKEREGFILE_128X64, 22);
+    check_shape("candidate queue", 64, 2150, 1'b1, skr_ram_pkg::FAKEREGFILE_64X64, 34);
+    check_shape("snapshots", 32, 2125, 1'b1, skr_ram_pkg::FAKEREGFILE_32X46, 47);
+    check_shape("refine results", 64, 216, 1'b1, skr_ram_pkg::FAKEREGFILE_64X64, 4);
+    check_shape("keypoint queue", 512, 227, 1'b1, skr_ram_pkg::FAKEREGFILE_128X64, 16);
+    check_shape("merge keys", 16384, 12, 1'b0, skr_ram_pkg::FAKERAM_512X8, 64);
+    check_shape("merge copy", 72, 128, 1'b1, skr_ram_pkg::FAKEREGFILE_128X64, 2);
+    check_shape("merge copy one-port", 72, 128, 1'b0, skr_ram_pkg::FAKERAM7_128X64, 2);
   end
 
   // FIFO CHECKS
@@ -251,11 +286,18 @@ module tb_ram_sp_check #(
   int                errors;
   int                reads;
 
+  // A tiling of several rows gives zero until its first read.
+  localparam skr_ram_pkg::shape_e SHAPE = skr_ram_pkg::choose_shape(DEPTH, WIDTH, 1'b0);
+  localparam bit ZERO_FIRST = (DEPTH * WIDTH > skr_ram_pkg::FLOP_BITS) && (skr_ram_pkg::tile_rows(
+      SHAPE, DEPTH
+  ) > 1);
+
   skr_ram_sp #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) u_dut (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (en),
       .i_we   (we),
       .i_addr (addr),
@@ -282,6 +324,10 @@ module tb_ram_sp_check #(
       if (expect_valid && (rdata !== expected)) begin
         errors++;
         $error("ram_sp %0dx%0d: read %h, expected %h", DEPTH, WIDTH, rdata, expected);
+      end
+      if (ZERO_FIRST && (reads == 0) && (rdata !== '0)) begin
+        errors++;
+        $error("ram_sp %0dx%0d: read data %h before the first read", DEPTH, WIDTH, rdata);
       end
       if (en && we) begin
         model[addr]   = wdata;
@@ -339,11 +385,17 @@ module tb_ram_1r1w_check #(
   int                errors;
   int                reads;
 
+  localparam skr_ram_pkg::shape_e SHAPE = skr_ram_pkg::choose_shape(DEPTH, WIDTH, 1'b1);
+  localparam bit ZERO_FIRST = (DEPTH * WIDTH > skr_ram_pkg::FLOP_BITS) && (skr_ram_pkg::tile_rows(
+      SHAPE, DEPTH
+  ) > 1);
+
   skr_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) u_dut (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (rd_en),
       .i_rd_addr(rd_addr),
       .o_rd_data(rd_data),
@@ -371,6 +423,10 @@ module tb_ram_1r1w_check #(
       if (expect_valid && (rd_data !== expected)) begin
         errors++;
         $error("ram_1r1w %0dx%0d: read %h, expected %h", DEPTH, WIDTH, rd_data, expected);
+      end
+      if (ZERO_FIRST && (reads == 0) && (rd_data !== '0)) begin
+        errors++;
+        $error("ram_1r1w %0dx%0d: read data %h before the first read", DEPTH, WIDTH, rd_data);
       end
       if (rd_en) begin
         expect_valid = written[rd_addr];
