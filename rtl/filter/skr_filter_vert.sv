@@ -15,6 +15,8 @@ module skr_filter_vert
     output logic         o_idle
 );
 
+  localparam int unsigned HALF_DEPTH = (LINE_DEPTH + 1) / 2;  // pairs of one parity
+  localparam int unsigned HALF_ADDR_W = $clog2(HALF_DEPTH);
 
   // INPUT STAGE
   col_t                                         in_offset;
@@ -28,6 +30,14 @@ module skr_filter_vert
   logic                                         line_wr_en;
   logic        [ LINE_WIDTH-1:0]                line_rd_data;
   logic        [ LINE_WIDTH-1:0]                line_wr_data;
+  logic                                         line_clash;
+  logic        [ LINE_WIDTH-1:0]                half_rd_data                              [2];
+  logic                                         read_half_r;
+  logic                                         read_side_r;
+  logic                                         side_hit;
+  logic                                         side_valid_r;
+  pair_idx_t                                    side_pair_r;
+  logic        [ LINE_WIDTH-1:0]                side_word_r;
   logic                                         line_valid_r;
   filter_tag_t                                  line_tag_r;
   logic        [  PAIR_BITS-1:0]                line_pix_r;
@@ -80,24 +90,65 @@ module skr_filter_vert
   // LINE BUFFER
   // A word holds the 30 previous rows of one column pair, newest in the low bits. The
   // word read for a pair is written back shifted one clock later, when the next pair is
-  // read, so a read and a write never meet at one address.
-  assign line_rd_en   = in_valid_r && !i_freeze;
-  assign line_wr_en   = line_valid_r && !i_freeze;
+  // read. Pairs alternate between two one-port halves by parity, so the write-back
+  // normally finds its half free.
+  assign line_rd_en = in_valid_r && !i_freeze;
+  assign line_wr_en = line_valid_r && !i_freeze;
   assign line_wr_data = {line_rd_data[LINE_WIDTH-PAIR_BITS-1:0], line_pix_r};
 
-  skr_ram_1r1w #(
-      .DEPTH(LINE_DEPTH),
-      .WIDTH(LINE_WIDTH)
-  ) u_line (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_rd_en  (line_rd_en),
-      .i_rd_addr(in_tag_r.pair),
-      .o_rd_data(line_rd_data),
-      .i_wr_en  (line_wr_en),
-      .i_wr_addr(line_tag_r.pair),
-      .i_wr_data(line_wr_data)
-  );
+  // A row with an odd number of pairs ends in the half where the next row starts. That
+  // last write-back goes to a side register, which stands in for the pair's RAM word
+  // until the pair is written back to its half in a later row.
+  assign line_clash = line_rd_en && line_wr_en && (in_tag_r.pair[0] == line_tag_r.pair[0]);
+  assign side_hit = side_valid_r && (side_pair_r == in_tag_r.pair);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) side_valid_r <= 1'b0;
+    else if (line_clash) side_valid_r <= 1'b1;
+    else if (line_wr_en && (line_tag_r.pair == side_pair_r)) side_valid_r <= 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (line_clash) begin
+      side_pair_r <= line_tag_r.pair;
+      side_word_r <= line_wr_data;
+    end
+  end
+
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    logic                   read_here;
+    logic                   write_here;
+    logic [HALF_ADDR_W-1:0] addr;
+
+    assign read_here = line_rd_en && (in_tag_r.pair[0] == 1'(half));
+    assign write_here = line_wr_en && !line_clash && (line_tag_r.pair[0] == 1'(half));
+    assign addr = write_here ? HALF_ADDR_W'(line_tag_r.pair >> 1) : HALF_ADDR_W'(in_tag_r.pair >> 1);
+
+    skr_ram_sp #(
+        .DEPTH(HALF_DEPTH),
+        .WIDTH(LINE_WIDTH)
+    ) u_line (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (read_here || write_here),
+        .i_we   (write_here),
+        .i_addr (addr),
+        .i_wdata(line_wr_data),
+        .o_rdata(half_rd_data[half])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_half_r <= 1'b0;
+      read_side_r <= 1'b0;
+    end else if (line_rd_en) begin
+      read_half_r <= in_tag_r.pair[0];
+      read_side_r <= side_hit;
+    end
+  end
+
+  assign line_rd_data = read_side_r ? side_word_r : half_rd_data[read_half_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) line_valid_r <= 1'b0;
@@ -222,6 +273,10 @@ module skr_filter_vert
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(line_rd_en && line_wr_en && (in_tag_r.pair == line_tag_r.pair)))
   else $error("skr_filter_vert: line buffer read and write of one address");
+
+  a_side_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(line_clash && side_hit))
+  else $error("skr_filter_vert: side register replaced while it is read");
 
   a_dots_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dot_valid == {
