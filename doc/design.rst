@@ -170,7 +170,7 @@ Refiner and shared arithmetic
 in candidate order (``o_res_valid``, ``i_res_ready``, ``o_res``), with
 ``o_idle``. A result carries the outcome (0 accepted, 1 contrast, 2 edge, 3
 singular, 4 unstable), the detected level and a ``keypoint_t``, whose fields
-are defined for the first three outcomes. One fit enters its 27-stage
+are defined for the first three outcomes. One fit enters its 28-stage
 pipeline a clock, and a relocated candidate's second fit enters the clock
 after its first fit leaves, holding the input for that clock. Up to 64
 candidates can be inside, and later results wait behind a relocated one.

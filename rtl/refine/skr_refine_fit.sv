@@ -16,13 +16,15 @@ module skr_refine_fit
 );
 
   localparam int unsigned LATENCY = FIT_LATENCY;
-  localparam int unsigned SOLVE_STAGE = 9;  // |det| enters the reciprocal
+  localparam int unsigned SOLVE_STAGE = 10;  // |det| enters the reciprocal
   localparam int unsigned NUM_ADJ = 6;
   localparam int unsigned PROD_W = 2 * NORM_W;
   localparam int unsigned NEG_W = NORM_W + 1;  // -R'
   localparam int unsigned ADJ_HI_W = ADJ_W - ADJ_LO_W;
   localparam int unsigned DET_PART_W = NORM_W + ADJ_HI_W;
   localparam int unsigned NUM_PART_W = NEG_W + ADJ_HI_W;
+  localparam int unsigned PIECE_W = 8;  // low piece of an adjugate part in a numerator product
+  localparam int unsigned PIECE_PROD_W = NEG_W + PIECE_W + 1;
   localparam int unsigned SQUARE_W = 2 * NORM_W - 1;  // k^2, k at most 2^15
   localparam int unsigned CUBE_PART_W = SQUARE_W + 1;
   localparam int unsigned TRACE_W = NORM_W + 1;
@@ -175,9 +177,11 @@ module skr_refine_fit
 
   // SPLIT PRODUCTS
   // Adjugate entries are split at bit 16 so that every multiply stays near 16 x 17 bits.
+  // The numerator products split each part again at bit 8, because -R' is 17 bits wide
+  // and a 17 x 17 multiply misses the clock. Their pieces are joined a clock later.
   adj_t adj_m[AXES][AXES];
   logic signed [DET_PART_W-1:0] det_part_r[AXES][2];
-  logic signed [NUM_PART_W-1:0] num_part_r[AXES][AXES][2];
+  logic signed [PIECE_PROD_W-1:0] num_piece_r[AXES][AXES][2][2];  // [part][high, low piece]
   norm_mag_t k_max_r;
   logic [EDGE_LHS_W-1:0] edge_lhs_r;
   logic signed [RHS_PART_W-1:0] edge_rhs_part_r[2];
@@ -215,9 +219,16 @@ module skr_refine_fit
           {1'b0, adj_m[0][col][ADJ_LO_W-1:0]}
       ));
       for (int row = 0; row < AXES; row++) begin
-        num_part_r[row][col][0] <= NUM_PART_W'(adj_neg_r[col]) * NUM_PART_W'(adj_m[row][col] >>> ADJ_LO_W);
-        num_part_r[row][col][1] <= NUM_PART_W'(adj_neg_r[col]) * NUM_PART_W'($signed(
-            {1'b0, adj_m[row][col][ADJ_LO_W-1:0]}
+        num_piece_r[row][col][0][0] <= PIECE_PROD_W'(adj_neg_r[col]) * PIECE_PROD_W'(
+            adj_m[row][col] >>> (ADJ_LO_W + PIECE_W));
+        num_piece_r[row][col][0][1] <= PIECE_PROD_W'(adj_neg_r[col]) * PIECE_PROD_W'($signed(
+            {1'b0, adj_m[row][col][ADJ_LO_W+PIECE_W-1:ADJ_LO_W]}
+        ));
+        num_piece_r[row][col][1][0] <= PIECE_PROD_W'(adj_neg_r[col]) * PIECE_PROD_W'($signed(
+            {1'b0, adj_m[row][col][ADJ_LO_W-1:PIECE_W]}
+        ));
+        num_piece_r[row][col][1][1] <= PIECE_PROD_W'(adj_neg_r[col]) * PIECE_PROD_W'($signed(
+            {1'b0, adj_m[row][col][PIECE_W-1:0]}
         ));
       end
     end
@@ -234,6 +245,30 @@ module skr_refine_fit
     part_exact_r <= sum_exact_r;
   end
 
+  // JOINED PARTS
+  logic signed [DET_PART_W-1:0] join_det_part_r[AXES][2];
+  logic signed [NUM_PART_W-1:0] num_part_r[AXES][AXES][2];
+  norm_mag_t join_k_max_r;
+  logic [EDGE_LHS_W-1:0] join_edge_lhs_r;
+  logic signed [RHS_PART_W-1:0] join_edge_rhs_part_r[2];
+  grad_t [AXES-1:0] join_exact_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int col = 0; col < AXES; col++) begin
+      for (int row = 0; row < AXES; row++) begin
+        for (int part = 0; part < 2; part++) begin
+          num_part_r[row][col][part] <= (NUM_PART_W'(num_piece_r[row][col][part][0]) <<< PIECE_W) +
+              NUM_PART_W'(num_piece_r[row][col][part][1]);
+        end
+      end
+    end
+    join_det_part_r      <= det_part_r;
+    join_k_max_r         <= k_max_r;
+    join_edge_lhs_r      <= edge_lhs_r;
+    join_edge_rhs_part_r <= edge_rhs_part_r;
+    join_exact_r         <= part_exact_r;
+  end
+
   // TERMS
   wide_t det_term_r[AXES];
   wide_t num_term_r[AXES][AXES];
@@ -245,17 +280,19 @@ module skr_refine_fit
 
   always_ff @(posedge i_clk) begin
     for (int col = 0; col < AXES; col++) begin
-      det_term_r[col] <= (WIDE_W'(det_part_r[col][0]) <<< ADJ_LO_W) + WIDE_W'(det_part_r[col][1]);
+      det_term_r[col] <= (WIDE_W'(join_det_part_r[col][0]) <<< ADJ_LO_W) +
+          WIDE_W'(join_det_part_r[col][1]);
       for (int row = 0; row < AXES; row++) begin
         num_term_r[row][col] <= (WIDE_W'(num_part_r[row][col][0]) <<< ADJ_LO_W) +
             WIDE_W'(num_part_r[row][col][1]);
       end
     end
-    k_sq_r <= SQUARE_W'(k_max_r) * SQUARE_W'(k_max_r);
-    k_term_r <= k_max_r;
-    edge_rhs_r <= (EDGE_RHS_W'(edge_rhs_part_r[0]) <<< ADJ_LO_W) + EDGE_RHS_W'(edge_rhs_part_r[1]);
-    edge_lhs_term_r <= EDGE_RHS_W'(edge_lhs_r);
-    term_exact_r <= part_exact_r;
+    k_sq_r <= SQUARE_W'(join_k_max_r) * SQUARE_W'(join_k_max_r);
+    k_term_r <= join_k_max_r;
+    edge_rhs_r <= (EDGE_RHS_W'(join_edge_rhs_part_r[0]) <<< ADJ_LO_W) +
+        EDGE_RHS_W'(join_edge_rhs_part_r[1]);
+    edge_lhs_term_r <= EDGE_RHS_W'(join_edge_lhs_r);
+    term_exact_r <= join_exact_r;
   end
 
   // DETERMINANT AND NUMERATORS

@@ -94,7 +94,7 @@ package skr_refine_pkg;
   typedef logic signed [RESP_W-1:0] resp_t;
 
   // PIPELINE
-  localparam int unsigned FIT_LATENCY = 27;
+  localparam int unsigned FIT_LATENCY = 28;
   localparam int unsigned RESP_LATENCY = 5;
 
   // SLOTS
