@@ -55,7 +55,7 @@ module tb_skr_common;
     check_shape("window staging", 296, 96, 1'b0, skr_ram_pkg::FAKERAM_256X128, 2);
     check_shape("base line half", 156, 960, 1'b0, skr_ram_pkg::FAKERAM7_256X256, 4);
     check_shape("DoG line", 256, 680, 1'b1, skr_ram_pkg::FAKEREGFILE_128X64, 22);
-    check_shape("candidate queue", 64, 2150, 1'b1, skr_ram_pkg::FAKEREGFILE_64X64, 34);
+    check_shape("candidate queue", 64, 2153, 1'b1, skr_ram_pkg::FAKEREGFILE_64X64, 34);
     check_shape("snapshots", 32, 2125, 1'b1, skr_ram_pkg::FAKEREGFILE_32X46, 47);
     check_shape("refine results", 64, 216, 1'b1, skr_ram_pkg::FAKEREGFILE_64X64, 4);
     check_shape("keypoint queue", 512, 227, 1'b1, skr_ram_pkg::FAKEREGFILE_128X64, 16);
