@@ -271,12 +271,148 @@ RAM wrappers
 ``skr_ram_sp #(DEPTH, WIDTH)`` is one-port: ``i_en``, ``i_we``, ``i_addr``,
 ``i_wdata``, ``o_rdata``. ``skr_ram_1r1w #(DEPTH, WIDTH)`` has ``i_rd_en``,
 ``i_rd_addr``, ``o_rd_data``, ``i_wr_en``, ``i_wr_addr``, ``i_wr_data``.
-Read data appears in the clock after the read and holds until the next one.
-A read and a write of one address in one clock are not allowed (an
-assertion checks it). Contents are not reset. An array of more than 4,096
-bits maps to ASAP7 macros (one-port fakeram for ``skr_ram_sp``, 1R1W
-fakeregfile for ``skr_ram_1r1w``), tiled in depth and width. Smaller arrays
-are flops.
+Both take ``i_clk`` and ``i_rst_n``. Read data appears in the clock after
+the read and holds until the next read, also across writes. A read and a
+write of one address in one clock are not allowed (an assertion checks it).
+Contents are not reset. An array of more than 4,096 bits maps to ASAP7
+macros (one-port fakeram for ``skr_ram_sp``, 1R1W fakeregfile for
+``skr_ram_1r1w``), tiled in depth and width. Smaller arrays are flops.
+
+Where a tiling has several rows of macros, the row of the last read is kept
+one-hot in a register that reset clears. The output is the OR of the rows
+it enables, so it is zero from reset until the first read, and an address
+past the last row enables no macro.
+
+The shapes and the choice between them live in ``skr_ram_pkg``. For every
+platform shape of the wrapper's kind we tile the array and take the
+footprint of the tiling as its LEF outlines grown by the 2 um placement
+halo on each side. Of the tilings within 30% of the smallest footprint,
+the one with the fewest macros wins, and the smaller footprint breaks a
+tie. The halo charges every macro for the space it keeps clear, which
+favours a few large macros over many small ones.
+
+The base line buffer of the filter bank is split into two one-port halves
+by column-pair parity. The word of a pair is read one clock before it is
+written back, while the next pair is read from the other half. A row with
+an odd number of pairs ends in the half where the next row starts, so
+that one write-back goes to a side register, which stands in for the RAM
+word until the pair is written back in a later row.
+
+These are the macros of the build with the descriptor and the budget, as
+``make synth`` reports them. Areas are the Liberty areas of the macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - memory
+     - words x bits
+     - macro
+     - count
+     - area (um2)
+   * - filter
+     - base line buffer, two halves
+     - 2 x 156 x 960
+     - fakeram7_256x256
+     - 8
+     - 22,015
+   * - detect
+     - DoG line buffer
+     - 256 x 680
+     - fakeregfile_128x64
+     - 22
+     - 6,054
+   * - detect
+     - candidate queue
+     - 64 x 2,153
+     - fakeregfile_64x64
+     - 34
+     - 7,797
+   * - refine
+     - snapshots
+     - 32 x 2,125
+     - fakeregfile_32x46
+     - 46
+     - 3,791
+   * - refine
+     - results
+     - 64 x 216
+     - fakeregfile_64x64
+     - 4
+     - 917
+   * - select
+     - keypoint store
+     - 384 x 211
+     - fakeregfile_128x64
+     - 12
+     - 3,302
+   * - seq
+     - keypoint queue
+     - 512 x 227
+     - fakeregfile_128x64
+     - 16
+     - 4,403
+   * - window
+     - banks
+     - 16 x 760 x 192
+     - fakeram7_256x256
+     - 48
+     - 132,090
+   * - window
+     - write staging
+     - 296 x 96
+     - fakeram_256x128
+     - 2
+     - 2,752
+   * - fetch
+     - read buffer
+     - 128 x 128
+     - fakeregfile_128x64
+     - 2
+     - 550
+   * - fetch
+     - base writer beats
+     - 32 x 144
+     - fakeregfile_32x46
+     - 4
+     - 330
+   * - all
+     -
+     -
+     -
+     - 198
+     - 184,002
+
+The snapshot tiling has 47 columns, but the last one holds only bits of the
+box's corner sample, which no stencil reads, so synthesis removes it. The
+window banks use 192 of the 256 bits of each word, which is why their
+tiling has a third more area than one of 64-bit macros in exchange for a
+third of the macros.
+
+These arrays behind the wrappers and ``skr_fifo`` stay in flops. FIFOs
+under 1 kbit are left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - memory
+     - words x bits
+   * - desc
+     - histogram, norm and clamp stores
+     - 32 x 124, 64 x 64, 64 x 56
+   * - desc
+     - header FIFO
+     - 8 x 128
+   * - seq
+     - candidate rows
+     - 64 x 44, 64 x 16
+   * - detect
+     - edge pairs
+     - 2 x 680
+   * - window
+     - write queues
+     - 16 x 3 x 203
 
 ``skr_fifo #(DEPTH, WIDTH)`` is a first-word-fall-through FIFO with
 ``i_push``, ``i_data``, ``o_full``, ``i_pop``, ``o_data``, ``o_empty`` and
