@@ -5,6 +5,7 @@ module skr_kp_path
   import skr_refine_pkg::refine_res_t;
   import skr_refine_pkg::refine_outcome_e;
   import skr_refine_pkg::REFINE_ACCEPTED;
+  import skr_select_pkg::tile_row_t;
 #(
     parameter bit DESC_EN   = 1'b1,
     parameter bit BUDGET_EN = 1'b1
@@ -174,8 +175,8 @@ module skr_kp_path
     logic       acc_ready;
     logic       acc_take;
     logic       kept_valid;
-    logic       kept_take;
     keypoint_t  kept;
+    tile_row_t  select_oldest_row;
     row_t       rows_done;
     logic       select_flush;
     row_count_t select_first_row;
@@ -184,7 +185,6 @@ module skr_kp_path
     assign budget_on = (i_budget != '0);
     assign acc_valid = budget_on && accepted && acc_allow;
     assign acc_take  = acc_valid && acc_ready;
-    assign kept_take = kept_valid && push_ready;
 
     skr_select #(
         .BUDGET_EN(BUDGET_EN)
@@ -202,6 +202,7 @@ module skr_kp_path
         .o_kept         (kept),
         .o_drop_tile_cap(select_tile_cap),
         .o_drop_budget  (drop_budget),
+        .o_oldest_row   (select_oldest_row),
         .o_idle         (unit_idle)
     );
 
@@ -215,9 +216,7 @@ module skr_kp_path
         .i_newest_row      (newest_row),
         .i_acc_valid       (accepted),
         .i_acc_first_row   (res_first_row),
-        .i_acc_x           (res.kp.x_det),
         .i_acc_y           (res.kp.y_det),
-        .i_budget          (i_budget),
         .o_acc_allow       (acc_allow),
         .i_acc_take        (acc_take),
         .i_oldest_valid    (oldest_cand_valid),
@@ -225,8 +224,7 @@ module skr_kp_path
         .i_oldest_y_valid  (oldest_cand_y_valid),
         .i_oldest_y        (oldest_cand_y),
         .i_select_idle     (unit_idle),
-        .i_kept_take       (kept_take),
-        .i_kept_y          (kept.y_det),
+        .i_oldest_row      (select_oldest_row),
         .o_rows_done       (rows_done),
         .o_flush           (select_flush),
         .o_first_row       (select_first_row),

@@ -22,6 +22,7 @@ module skr_select
     // events
     output logic      o_drop_tile_cap,
     output logic      o_drop_budget,
+    output tile_row_t o_oldest_row,     // of the oldest keypoint inside, while not idle
     output logic      o_idle
 );
 
@@ -422,6 +423,26 @@ module skr_select
     assign topn_evict    = 1'b0;
     assign topn_entry    = '0;
     assign store_rd_data = '0;
+  end
+
+  // OLDEST ROW
+  // Keypoints leave in detection order, so the oldest one inside is the first
+  // found from the output queue back to stage 1. A row slot is freed no earlier
+  // than the clock in which its last store read returns data, so that clock
+  // takes the row from a register of its own.
+  tile_row_t rd_data_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (rd_en_r) rd_data_row_r <= tile_row_r[rel_slot_r];
+  end
+
+  always_comb begin
+    if (!out_empty) o_oldest_row = o_kept.y_det[DIM_W-1:TILE_Y_W];
+    else if (rd_data_valid_r) o_oldest_row = rd_data_row_r;
+    else if (occupied_r[rel_slot_r]) o_oldest_row = tile_row_r[rel_slot_r];
+    else if (s3_valid_r) o_oldest_row = s3_r.kp.y_det[DIM_W-1:TILE_Y_W];
+    else if (s2_valid_r) o_oldest_row = s2_r.kp.y_det[DIM_W-1:TILE_Y_W];
+    else o_oldest_row = s1_tile_row;
   end
 
   assign o_idle = !s1_valid_r && !s2_valid_r && !s3_valid_r && (occupied_r == '0) && out_empty

@@ -4,34 +4,31 @@ module skr_select_ctrl
 #(
     parameter int unsigned ROW_COUNT_W = 16,  // stored-row counter of the window memory
     parameter int unsigned REACH = 34,
-    parameter int unsigned BUDGET_W = 4,
-    parameter int unsigned DETECT_LAG = 8  // stored rows past the newest candidate's row
+    parameter int unsigned DETECT_LAG = 8,  // stored rows past the newest candidate's row
+    localparam int unsigned TILE_ROW_W = DIM_W - $clog2(TILE_H)
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  dim_t                   i_frame_h,
-    input  logic [ROW_COUNT_W-1:0] i_newest_row,
+    input logic i_clk,
+    input logic i_rst_n,
+    input dim_t i_frame_h,
+    input logic [ROW_COUNT_W-1:0] i_newest_row,
     // ACCEPTED KEYPOINTS
-    input  logic                   i_acc_valid,
-    input  logic [ROW_COUNT_W-1:0] i_acc_first_row,
-    input  dim_t                   i_acc_x,
-    input  dim_t                   i_acc_y,
-    input  logic [   BUDGET_W-1:0] i_budget,
-    output logic                   o_acc_allow,
-    input  logic                   i_acc_take,
+    input logic i_acc_valid,
+    input logic [ROW_COUNT_W-1:0] i_acc_first_row,
+    input dim_t i_acc_y,
+    output logic o_acc_allow,
+    input logic i_acc_take,
     // OLDEST UNRESOLVED CANDIDATE
-    input  logic                   i_oldest_valid,
-    input  logic [ROW_COUNT_W-1:0] i_oldest_first_row,
-    input  logic                   i_oldest_y_valid,
-    input  dim_t                   i_oldest_y,
+    input logic i_oldest_valid,
+    input logic [ROW_COUNT_W-1:0] i_oldest_first_row,
+    input logic i_oldest_y_valid,
+    input dim_t i_oldest_y,
     // SELECTOR
-    input  logic                   i_select_idle,
-    input  logic                   i_kept_take,
-    input  dim_t                   i_kept_y,
-    output row_t                   o_rows_done,
-    output logic                   o_flush,
-    output logic [ROW_COUNT_W-1:0] o_first_row,         // stripe base of every keypoint inside
-    output logic                   o_reserve_valid,
+    input logic i_select_idle,
+    input logic [TILE_ROW_W-1:0] i_oldest_row,  // tile row of the selector's oldest keypoint
+    output row_t o_rows_done,
+    output logic o_flush,
+    output logic [ROW_COUNT_W-1:0] o_first_row,  // stripe base of every keypoint inside
+    output logic o_reserve_valid,
     output logic [ROW_COUNT_W-1:0] o_reserve
 );
 
@@ -58,90 +55,6 @@ module skr_select_ctrl
   end
 
   assign o_first_row = first_row_r;
-
-  // KEPT COUNT PER TILE ROW
-  // Each tile keeps min(N, keypoints), so the number a tile row hands out is
-  // known as its keypoints arrive. A row has left once that many kept
-  // keypoints have gone, and the oldest row still inside bounds the reserve.
-  localparam int unsigned TILE_COLS = MAX_STRIPE_W / TILE_W;
-  localparam int unsigned TILE_COL_W = $clog2(TILE_COLS);
-  localparam int unsigned TILE_ROW_W = DIM_W - $clog2(TILE_H);
-  localparam int unsigned KEPT_W = $clog2(TILE_COLS * ((1 << BUDGET_W) - 1) + 1);
-  localparam int unsigned CLOSED_DEPTH = 4;  // the selector holds three tile rows
-
-  logic [TILE_COL_W-1:0]               acc_col;
-  logic [TILE_ROW_W-1:0]               acc_row;
-  logic                                fill_valid_r;
-  logic [TILE_ROW_W-1:0]               fill_row_r;
-  logic [ TILE_COLS-1:0][BUDGET_W-1:0] fill_count_r;
-  logic [    KEPT_W-1:0]               fill_kept_r;
-  logic                                new_row;
-  logic [  BUDGET_W-1:0]               tile_count;
-  logic                                fill_left;
-  logic                                closed_push;
-  logic                                closed_pop;
-  logic                                closed_full;
-  logic                                closed_empty;
-  logic [TILE_ROW_W-1:0]               closed_row;
-  logic [    KEPT_W-1:0]               closed_kept;
-  logic [    KEPT_W-1:0]               out_r;
-  logic [TILE_ROW_W-1:0]               low_row;
-
-  assign acc_col = TILE_COL_W'(i_acc_x >> $clog2(TILE_W));
-  assign acc_row = TILE_ROW_W'(i_acc_y >> $clog2(TILE_H));
-  assign new_row = i_select_idle || !fill_valid_r || (acc_row != fill_row_r);
-  assign tile_count = new_row ? '0 : fill_count_r[acc_col];
-  // A row that has already left entirely is not queued.
-  assign fill_left = closed_empty && (out_r == fill_kept_r);
-  assign closed_push = i_acc_take && !i_select_idle && fill_valid_r && (acc_row != fill_row_r) &&
-      !fill_left;
-  assign closed_pop = i_kept_take && !closed_empty && (out_r + 1'b1 == closed_kept);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fill_valid_r <= 1'b0;
-      fill_row_r   <= '0;
-      fill_count_r <= '0;
-      fill_kept_r  <= '0;
-    end else if (i_acc_take) begin
-      fill_valid_r <= 1'b1;
-      fill_row_r   <= acc_row;
-      if (new_row) begin
-        fill_count_r <= '0;
-        fill_kept_r  <= '0;
-      end
-      if (tile_count < i_budget) begin
-        fill_count_r[acc_col] <= tile_count + 1'b1;
-        fill_kept_r <= (new_row ? '0 : fill_kept_r) + 1'b1;
-      end
-    end
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  skr_fifo #(
-      .DEPTH(CLOSED_DEPTH),
-      .WIDTH(TILE_ROW_W + KEPT_W)
-  ) u_closed (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (closed_push),
-      .i_data ({fill_row_r, fill_kept_r}),
-      .o_full (closed_full),
-      .i_pop  (closed_pop),
-      .o_data ({closed_row, closed_kept}),
-      .o_empty(closed_empty),
-      .o_count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) out_r <= '0;
-    else if (i_acc_take && (i_select_idle || (new_row && fill_left))) out_r <= '0;
-    else if (closed_pop) out_r <= '0;
-    else if (i_kept_take) out_r <= out_r + 1'b1;
-  end
-
-  assign low_row = closed_empty ? fill_row_r : closed_row;
 
   // COMPLETED ROWS
   // Every candidate of a row is detected once the window holds DETECT_LAG rows
@@ -182,7 +95,7 @@ module skr_select_ctrl
   dim_t low_first;
 
   assign o_reserve_valid = !i_select_idle;
-  assign low_first = {low_row, ($clog2(TILE_H))'(0)};
+  assign low_first = {i_oldest_row, ($clog2(TILE_H))'(0)};
   assign o_reserve = first_row_r + ((low_first > dim_t'(REACH)) ?
       row_count_t'(low_first) - row_count_t'(REACH) : '0);
 
@@ -200,20 +113,12 @@ module skr_select_ctrl
   ))
   else $error("skr_select_ctrl: keypoint taken for a row already complete");
 
-  a_closed_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_push |-> !closed_full)
-  else $error("skr_select_ctrl: more tile rows inside than the selector holds");
-
-  a_empty_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_select_idle |-> closed_empty)
-  else $error("skr_select_ctrl: kept keypoints expected from an idle selector");
-
-  a_kept_row :
+  a_oldest_not_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_kept_take |-> TILE_ROW_W'(i_kept_y >> $clog2(
+      i_acc_take && !i_select_idle |-> i_oldest_row <= TILE_ROW_W'(i_acc_y >> $clog2(
       TILE_H
-  )) == low_row)
-  else $error("skr_select_ctrl: kept keypoint outside the oldest tile row");
+  )))
+  else $error("skr_select_ctrl: oldest row of the selector past a keypoint it takes");
 
   a_no_flush_on_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_flush && i_acc_take))

@@ -30,6 +30,7 @@ module tb_skr_select_bench #(
   keypoint_t       kept;
   logic            drop_tile_cap;
   logic            drop_budget;
+  tile_row_t       oldest_row;
   logic            idle;
 
   skr_select #(
@@ -48,6 +49,7 @@ module tb_skr_select_bench #(
       .o_kept         (kept),
       .o_drop_tile_cap(drop_tile_cap),
       .o_drop_budget  (drop_budget),
+      .o_oldest_row   (oldest_row),
       .o_idle         (idle)
   );
 
@@ -79,12 +81,16 @@ module tb_skr_select_bench #(
   longint taken_at[int];  // clock of each keypoint's input handshake, by id
   longint latency_min = 0;
   longint latency_max = 0;
+  int last_out_row = -1;  // tile row of the last kept keypoint since the selector was idle
+  int oldest_checks = 0;
 
   // Traffic of the running case, in percent
   int gap_percent = 20;
   int ready_percent = 100;
   int rows_percent = 100;  // chance per clock that i_rows_done catches up
   int same_clock_flush_percent = 50;
+  bit stripe_wait = 0;  // a new stripe waits for an idle selector, as in the engine
+  bit stripe_done = 0;
   bit check_enable = 0;
   bit counts_clear = 0;
 
@@ -261,9 +267,18 @@ module tb_skr_select_bench #(
   task automatic drive_stream();
     index = 0;
     truth = truth_from(0);
+    stripe_done = 0;
     while (index < items.size()) begin
       if (items[index].is_kp) begin
         bit taken;
+        if (stripe_wait && stripe_done) begin
+          acc_valid = 1'b0;
+          while (!idle) begin
+            drive_rows(1'b0);
+            @(negedge i_clk);
+          end
+        end
+        stripe_done = 0;
         while ($urandom_range(
             0, 99
         ) < gap_percent) begin
@@ -285,6 +300,7 @@ module tb_skr_select_bench #(
           if (flush_with) begin
             index++;
             truth = truth_from(index);
+            stripe_done = 1;
           end
           flush = flush_with;
           drive_rows(flush_with);
@@ -302,6 +318,7 @@ module tb_skr_select_bench #(
         end
         index++;
         truth = truth_from(index);
+        stripe_done = 1;
         flush = 1'b1;
         drive_rows(1'b1);
         @(negedge i_clk);
@@ -318,6 +335,33 @@ module tb_skr_select_bench #(
 
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
+
+    // Oldest row: never past a kept keypoint still inside, never before one already out
+    if (i_rst_n && check_enable && !counts_clear && stripe_wait && !idle) begin
+      if (expected.size() != 0 && taken_at.exists(int'(expected[0].x))) begin
+        oldest_checks++;
+        if (int'(oldest_row) > int'(expected[0].y_det) / 32) begin
+          fail($sformatf(
+               "case %0d: oldest row %0d past keypoint id %0h of row %0d",
+               case_id,
+               oldest_row,
+               expected[0].x,
+               int'(expected[0].y_det) / 32
+               ));
+        end
+      end
+      if (last_out_row >= 0 && int'(oldest_row) < last_out_row) begin
+        fail($sformatf(
+             "case %0d: oldest row %0d before row %0d already handed out",
+             case_id,
+             oldest_row,
+             last_out_row
+             ));
+      end
+    end
+    if (idle) last_out_row = -1;
+    else if (kept_valid && kept_ready) last_out_row = int'(kept.y_det) / 32;
+
     if (acc_valid && acc_ready) taken_at[int'(acc.x)] = cycle;
     if (counts_clear) begin
       seen_tile_cap <= 0;
@@ -398,6 +442,7 @@ module tb_skr_select_bench #(
       end
     endcase
     same_clock_flush_percent = (traffic == 4) ? 100 : $urandom_range(0, 100);
+    stripe_wait = ($urandom_range(0, 1) != 0);
     octaves = $urandom_range(1, 4);
     for (int octave = 0; octave < octaves; octave++) begin
       build_pass(octave, (BUDGET_EN != 0) ? budget_value : 0);
@@ -451,9 +496,9 @@ module tb_skr_select_bench #(
     end
     if (!idle) fail($sformatf("case %0d: not idle at the end", case_id));
     $display(
-        "tb_skr_select %s: case %0d budget %0d traffic %0d: %0d in, %0d kept, %0d cap drops, %0d budget drops, %0d clocks, latency %0d to %0d",
-        NAME, case_id, budget_value, traffic, num_kps, seen_kept, seen_tile_cap, seen_budget,
-        cycle - start, latency_min, latency_max);
+        "tb_skr_select %s: case %0d budget %0d traffic %0d%s: %0d in, %0d kept, %0d cap drops, %0d budget drops, %0d clocks, latency %0d to %0d",
+        NAME, case_id, budget_value, traffic, stripe_wait ? " one stripe at a time" : "", num_kps,
+        seen_kept, seen_tile_cap, seen_budget, cycle - start, latency_min, latency_max);
   endtask
 
   initial begin
@@ -474,6 +519,8 @@ module tb_skr_select_bench #(
         foreach (budgets[b]) run_case(budgets[b], traffic);
       end
     end
+    if (oldest_checks == 0) fail("the oldest row was never checked");
+    $display("tb_skr_select %s: oldest row checked in %0d clocks", NAME, oldest_checks);
     o_done = 1'b1;
   end
 
