@@ -243,7 +243,9 @@ covers the row's last octave row or ``i_flush`` ends the stripe or pass.
 ``i_rows_done`` covers the keypoints taken up to the same clock and must
 come to cover every row whose keypoints are all taken without waiting for a
 later keypoint. A flush is given at the end of every stripe and pass.
-``BUDGET`` must hold while the selector is busy.
+``BUDGET`` must hold while the selector is busy. While it is not idle, the
+selector gives on ``o_oldest_row`` the tile row of the oldest keypoint it
+holds, searched from its output queue back to its first stage.
 
 ``skr_window`` stores G1, G2 and G3 of the running octave as 2x2 quads, one
 192-bit word a quad holding all three levels, in 16 one-port banks. Its
@@ -283,8 +285,9 @@ the oldest unresolved candidate) and one flush a stripe. The queue releases
 its head to the orientation unit once ``o_newest_row`` is at or above
 B + min(y + 34, H - 1). ``skr_row_retain`` gives the window's
 ``i_oldest_row`` from the oldest unfinished item (a job in the descriptor or
-formatter, the orientation unit's head, the queue head, the selector's
-oldest held tile row, the candidate in the refiner or at the queue head) as
+formatter, the orientation unit's head, the queue head, the first octave
+row of the selector's ``o_oldest_row``, the candidate in the refiner or at
+the queue head) as
 B + max(y - 34, 0), or the newest stored row less 48 when nothing is
 pending, and never below the newest row less 79, the lowest still stored.
 The front freeze has three requesters: the detector, the base writer and
