@@ -224,6 +224,22 @@ def dense(height, width, rng):
     return np.clip(image[radius:-radius, radius:-radius], 0.0, 1.0)
 
 
+def pyramid(height, width, rng, places):
+    # Mixed detail under large blobs, so that every octave holds keypoints.
+    image = 0.6 * mixed(height, width, rng) + 0.2
+    for index, (cx, cy, sigma) in enumerate(places):
+        sign = 1.0 if index % 2 == 0 else -1.0
+        image += 0.35 * sign * gaussian_blob(height, width, cx, cy, sigma, 1.15, 0.4 * index)
+    return np.clip(image, 0.0, 1.0)
+
+
+def diagonal_valley(height, width):
+    # Level along every anti-diagonal, so a lattice of whole-pixel spacing
+    # sees du = dv in every cell.
+    y, x = grid(height, width)
+    return (40.0 + np.abs(x + y - (width - 1))) / 255.0
+
+
 def rotated(image, degrees):
     turned = ndimage.rotate(image, degrees, reshape=False, order=3, mode="reflect")
     return np.clip(turned, 0.0, 1.0)
@@ -241,6 +257,13 @@ WIDE_BLOBS = [(64.2 + 128.0 * index, 63.7, sigma)
               for index, sigma in enumerate([2.0, 2.5, 3.2, 4.0, 5.0, 6.4, 8.0, 10.0])]
 WIDE_BLOBS += [(128.3 + 256.0 * index, 191.6, sigma)
                for index, sigma in enumerate([12.8, 16.0, 20.0, 25.0])]
+
+SMALL_OCTAVE_BLOBS = [(14.3, 12.7, 2.5), (46.6, 60.2, 3.2), (78.2, 10.4, 4.0), (118.7, 58.3, 5.0),
+                      (20.4, 50.1, 6.4), (100.2, 22.3, 8.0), (60.2, 35.6, 13.0)]
+TALL_OCTAVE_BLOBS = [(14.3, 12.7, 2.5), (46.6, 76.2, 3.2), (78.2, 10.4, 4.0), (118.7, 70.3, 5.0),
+                     (20.4, 60.1, 6.4), (60.2, 43.6, 20.0)]
+PYRAMID_BLOBS = [(56.3, 160.2, 17.0), (150.6, 168.7, 19.0), (240.2, 150.3, 21.0), (330.4, 162.2, 18.0),
+                 (120.4, 60.2, 14.0), (270.5, 54.6, 11.0)]
 
 
 def scene_list():
@@ -269,6 +292,13 @@ def scene_list():
     scenes["cloud_1024x256"] = (cloud(256, 1024, np.random.default_rng(17)), 255)
     scenes["cloud10_1024x256"] = (cloud(256, 1024, np.random.default_rng(18)), 1023)
     scenes["dense_1024x256"] = (dense(256, 1024, np.random.default_rng(19)), 255)
+
+    # Odd-height last octaves: 16x9 (no candidate fits), 16x11 and 48x27.
+    scenes["blobs_128x72"] = (blobs_at(72, 128, SMALL_OCTAVE_BLOBS), 255)
+    scenes["blobs_128x88"] = (blobs_at(88, 128, TALL_OCTAVE_BLOBS), 255)
+    scenes["pyramid_384x216"] = (pyramid(216, 384, np.random.default_rng(22), PYRAMID_BLOBS), 255)
+    scenes["dense_1024x88"] = (dense(88, 1024, np.random.default_rng(20)), 255)
+    scenes["valley_96x96"] = (diagonal_valley(96, 96), 255)
     return scenes
 
 
