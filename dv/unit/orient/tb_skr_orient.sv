@@ -51,6 +51,8 @@ module tb_skr_orient;
   localparam int HALF = 1 << 19;  // one half in Q.20
   localparam int REQUESTS = 36;
   localparam int WATCHDOG_CLOCKS = 4000;
+  localparam int SPLIT_STEP = 1 << 12;  // 1/256 pixel in Q.20
+  localparam int SPLIT_OFFSET_S = 442_368;  // scale 11648, spacing index 91
 
   // EXPECTED EVENTS
   typedef struct {
@@ -64,8 +66,10 @@ module tb_skr_orient;
   typedef struct {
     int peaks;
     bit plateau;
-    bit boundary;  // a local peak at exactly 80 percent of the largest bin
+    bit boundary;     // a local peak at exactly 80 percent of the largest bin
     bit flat;
+    int votes;        // cells with a nonzero vote
+    int split_votes;  // of those, votes exactly between two bin centres
   } shape_t;
 
   typedef struct {
@@ -212,7 +216,7 @@ module tb_skr_orient;
     longint hist[BINS];
     longint smooth[BINS];
     longint top = 0;
-    shape_t result = '{peaks: 0, plateau: 0, boundary: 0, flat: 1};
+    shape_t result = '{peaks: 0, plateau: 0, boundary: 0, flat: 1, votes: 0, split_votes: 0};
     for (int j = 0; j < POINTS; j++) begin
       for (int i = 0; i < POINTS; i++) begin
         lattice[j][i] =
@@ -236,6 +240,8 @@ module tb_skr_orient;
         vote = (longint'(magnitude) * weight) >>> 16;
         position = longint'(angle) * BINS;
         upper = (vote * (position & 'hFFFF)) >>> 16;
+        if (vote != 0) result.votes++;
+        if (vote != 0 && (position & 'hFFFF) == 'h8000) result.split_votes++;
         hist[position>>>16] += vote - upper;
         hist[((position>>>16)+1)%BINS] += upper;
       end
@@ -281,6 +287,23 @@ module tb_skr_orient;
     point.response  = 24'($urandom);
     point.minimum   = 1'($urandom);
     point.relocated = 1'($urandom);
+    return point;
+  endfunction
+
+  // A level-1 keypoint at spacing index 91, where d_ori is two pixels to
+  // within 2/65536. Offsets in whole 1/256 pixels then give every lattice
+  // point the same bilinear fractions.
+  function automatic keypoint_t make_split_keypoint(int x, int y, int step_x, int step_y);
+    keypoint_t point = make_keypoint(x, y);
+    int offset_x = step_x * SPLIT_STEP;
+    int offset_y = step_y * SPLIT_STEP;
+    point.level    = 2'd1;
+    point.offset_x = offset_t'(offset_x);
+    point.offset_y = offset_t'(offset_y);
+    point.offset_s = offset_t'(SPLIT_OFFSET_S);
+    point.x        = 24'(((longint'(x) <<< 20) + offset_x + 128) >>> 8);
+    point.y        = 24'(((longint'(y) <<< 20) + offset_y + 128) >>> 8);
+    point.scale    = 16'(((longint'(1) <<< 20) + SPLIT_OFFSET_S + 64) >>> 7);
     return point;
   endfunction
 
@@ -606,6 +629,52 @@ module tb_skr_orient;
       $display("tb_skr_orient: %s %0dx%0d, %0d events checked", scenes[index], width, height,
                passed - passed_before);
       if (failed != 0) break;
+    end
+
+    // Every anti-diagonal of valley_96x96 is level, so with equal fractions
+    // du = dv in every cell. CORDIC gives 45 or 225 degrees for these, where
+    // 36 theta is an odd multiple of 2^15 and each vote is split exactly in
+    // half between bins 4 and 5 or 22 and 23.
+    if (failed == 0) begin
+      static
+      int
+      split_points[][4] = '{
+          '{30, 30, 0, 0},
+          '{66, 66, 0, 0},
+          '{44, 33, 64, -32},
+          '{60, 52, -128, 96},
+          '{47, 48, 0, 0},
+          '{40, 52, 32, 32},
+          '{58, 40, -16, 112}
+      };
+      automatic int passed_before = passed;
+      load_scene("valley_96x96");
+      gap_percent = 20;
+      stall_percent = 20;
+      job_stall_percent = 30;
+      latency_min = 1;
+      latency_max = 8;
+      foreach (split_points[index]) begin
+        automatic
+        keypoint_t
+        point = make_split_keypoint(
+            split_points[index][0],
+            split_points[index][1],
+            split_points[index][2],
+            split_points[index][3]
+        );
+        automatic shape_t shape = shape_of(point);
+        $display("tb_skr_orient: valley keypoint (%0d, %0d), %0d of %0d votes split, %0d peaks%s",
+                 point.x_fin, point.y_fin, shape.split_votes, shape.votes, shape.peaks,
+                 shape.plateau ? ", a plateau" : "");
+        if (shape.votes == 0 || shape.split_votes != shape.votes)
+          fail($sformatf(
+               "valley keypoint (%0d, %0d) has votes off the bin boundary", point.x_fin, point.y_fin
+               ));
+        add_keypoint(point);
+      end
+      drain("valley_96x96");
+      $display("tb_skr_orient: valley_96x96, %0d events checked", passed - passed_before);
     end
 
     // Keypoints of four peaks or more under long job stalls fill both queues.
