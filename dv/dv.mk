@@ -22,7 +22,12 @@ TOP_TESTS := regs staged reset \
   stop_abort stop_abort_held stop_read stop_read_decerr stop_read_id stop_write stop_write_split \
   stop_write_decerr stop_abort_dense abort_mid_record ring_shrink ring_shrink_wait meet_done_w1c \
   meet_ring_rd frame_flat_64x64 frame_dense_budget4 frame_dense1024_budget4 frame_mixed_budget4_octaves2 \
-  $(TOP_WIDTH_TESTS)
+  $(TOP_WIDTH_TESTS) \
+  frame_blobs_128x72_octaves4_s64 frame_blobs_128x72_octaves4_s128 frame_blobs_128x88_octaves4 \
+  frame_pyramid_384x216_s64 frame_pyramid_384x216_s256 frame_checker_64x64_octaves4_s64 \
+  frame_checker_64x64_octaves4_s512 frame_checker10_128x64_octaves2 frame_checker10_128x64_octaves4 \
+  peaks_ring_full_checker peaks_ring_full_blobs budget_off_dense_128x64 budget_off_dense_1024x88 \
+  frame_dense_1024x88_s512 frame_dense_1024x88_s128
 
 TOP_ARGS.regs := +TEST=regs
 TOP_ARGS.staged := +TEST=staged
@@ -71,6 +76,44 @@ TOP_ARGS.frame_dense1024_budget4 := +TEST=frame +SCENE=dense_1024x256 +SETTINGS=
 TOP_ARGS.frame_mixed_budget4_octaves2 := +TEST=frame +SCENE=mixed_256x256 +SETTINGS=budget4 \
   +OCTAVES=2 +STRIPE=128
 TOP_ARGS.perf := +TEST=perf
+# Four octaves. The last octave is 16x9, where no candidate fits the border
+# rule, 16x11, 48x27 and 8x8.
+TOP_ARGS.frame_blobs_128x72_octaves4_s64 := +TEST=frame +SCENE=blobs_128x72 +SETTINGS=standard \
+  +STRIPE=64
+TOP_ARGS.frame_blobs_128x72_octaves4_s128 := +TEST=frame +SCENE=blobs_128x72 +SETTINGS=standard \
+  +STRIPE=128 +TRAFFIC=harsh
+TOP_ARGS.frame_blobs_128x88_octaves4 := +TEST=frame +SCENE=blobs_128x88 +SETTINGS=standard +STRIPE=64
+TOP_ARGS.frame_pyramid_384x216_s64 := +TEST=frame +SCENE=pyramid_384x216 +SETTINGS=standard \
+  +STRIPE=64
+TOP_ARGS.frame_pyramid_384x216_s256 := +TEST=frame +SCENE=pyramid_384x216 +SETTINGS=standard \
+  +STRIPE=256 +TRAFFIC=harsh
+TOP_ARGS.frame_checker_64x64_octaves4_s64 := +TEST=frame +SCENE=checker_64x64 +SETTINGS=standard \
+  +STRIPE=64
+TOP_ARGS.frame_checker_64x64_octaves4_s512 := +TEST=frame +SCENE=checker_64x64 +SETTINGS=standard \
+  +STRIPE=512 +TRAFFIC=harsh
+# The full-range 10-bit checkerboard over several octaves.
+TOP_ARGS.frame_checker10_128x64_octaves2 := +TEST=frame +SCENE=checker10_128x64 +FMT10=1 \
+  +SETTINGS=standard +OCTAVES=2 +STRIPE=64 +TRAFFIC=harsh
+TOP_ARGS.frame_checker10_128x64_octaves4 := +TEST=frame +SCENE=checker10_128x64 +FMT10=1 \
+  +SETTINGS=standard +STRIPE=128
+# A keypoint of four peaks whose first record takes the last free slot.
+TOP_ARGS.peaks_ring_full_checker := +TEST=peaks_ring_full +SCENE=checker_64x64 +SETTINGS=one_octave \
+  +STRIPE=64 +LAST_KEYPOINT
+TOP_ARGS.peaks_ring_full_blobs := +TEST=peaks_ring_full +SCENE=blobs_256x128 +SETTINGS=standard \
+  +OCTAVES=2 +STRIPE=128 +TRAFFIC=harsh
+# The build without the budget selector, with BUDGET 4.
+TOP_ARGS.budget_off_dense_128x64 := +TEST=budget_off +SCENE=dense_128x64 +SETTINGS=budget4 \
+  +OCTAVES=1 +STRIPE=64
+TOP_PARAMS.budget_off_dense_128x64 := BUDGET_EN=0
+TOP_ARGS.budget_off_dense_1024x88 := +TEST=budget_off +SCENE=dense_1024x88 +SETTINGS=budget4 \
+  +OCTAVES=2 +STRIPE=256 +TRAFFIC=harsh
+TOP_PARAMS.budget_off_dense_1024x88 := BUDGET_EN=0
+# Dense keypoints across the short last tile row of each stripe, 24 rows in
+# octave 0 and 12 in octave 1.
+TOP_ARGS.frame_dense_1024x88_s512 := +TEST=frame +SCENE=dense_1024x88 +SETTINGS=low_contrast \
+  +OCTAVES=2 +STRIPE=512
+TOP_ARGS.frame_dense_1024x88_s128 := +TEST=frame +SCENE=dense_1024x88 +SETTINGS=low_contrast \
+  +OCTAVES=2 +STRIPE=128 +TRAFFIC=harsh
 
 # Every test expects the full records of the keypoint path.
 top_plusargs = +CASES=$(TOP_CASES) +SEED=$(TOP_SEED) +FULL_RECORDS $(TOP_ARGS.$(1))

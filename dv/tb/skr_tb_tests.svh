@@ -952,6 +952,7 @@ task automatic test_stop();
 endtask
 
 `include "skr_tb_ring_tests.svh"
+`include "skr_tb_kp_tests.svh"
 
 // MAIN
 initial begin
@@ -990,6 +991,8 @@ initial begin
     "abort_mid_record": test_abort_mid_record();
     "meet_done": test_meet_done();
     "meet_ring_rd": test_meet_ring_rd();
+    "peaks_ring_full": test_peaks_ring_full();
+    "budget_off": test_budget_off();
     default: check(0, {"unknown test ", test_name});
   endcase
   repeat (20) @(posedge clk);
