@@ -152,12 +152,19 @@ perf-front: $(TOP_BUILD)/sim/perf.result
 TOP_VERILATOR_DIR := $(TOP_BUILD)/verilator
 TOP_VERILATOR_BIN := $(TOP_VERILATOR_DIR)/Vtb_skr_sift
 
-# One build of default parameters runs every test that needs no other.
+# One build of default parameters runs every test that needs no other. Each
+# other set of parameters gets a build of its own, in a folder named after
+# it (verilator-BUDGET_EN0).
 TOP_VERILATOR_TESTS := $(foreach test,$(TOP_TESTS),$(if $(TOP_PARAMS.$(test)),,$(test)))
+TOP_PARAM_TESTS := $(foreach test,$(TOP_TESTS),$(if $(TOP_PARAMS.$(test)),$(test)))
+top_space := $() $()
+top_param_dir = $(TOP_VERILATOR_DIR)-$(subst $(top_space),-,$(subst =,,$(strip $(TOP_PARAMS.$(1)))))
+TOP_VERILATOR_RESULTS := $(TOP_VERILATOR_TESTS:%=$(TOP_VERILATOR_DIR)/%.result) \
+  $(foreach test,$(TOP_PARAM_TESTS),$(call top_param_dir,$(test))/$(test).result)
 
-test-top-verilator: $(TOP_VERILATOR_TESTS:%=$(TOP_VERILATOR_DIR)/%.result)
+test-top-verilator: $(TOP_VERILATOR_RESULTS)
 	@$(TOP_VERILATOR_COVERAGE) -write $(TOP_VERILATOR_DIR)/coverage.dat \
-	  $(wildcard $(TOP_VERILATOR_TESTS:%=$(TOP_VERILATOR_DIR)/%.dat)) > /dev/null
+	  $(wildcard $(TOP_VERILATOR_RESULTS:%.result=%.dat)) > /dev/null
 	@$(call top_summary,$^,test-top-verilator)
 
 $(TOP_VERILATOR_DIR)/libskr_dpi.a: $(TOP_C) $(ROOT)/dv/model/c/skr_model.h
@@ -165,19 +172,37 @@ $(TOP_VERILATOR_DIR)/libskr_dpi.a: $(TOP_C) $(ROOT)/dv/model/c/skr_model.h
 	cd $(@D)/dpi && $(MODEL_CC) $(TOP_CFLAGS) -c $(TOP_C)
 	rm -f $@ && ar rcs $@ $(@D)/dpi/*.o
 
+# $(call top_verilator_build,DIR,PARAMS)
+top_verilator_build = $(TOP_VERILATOR) --cc --exe --build -j 4 -F $(ROOT)/dv/verilator/verilator.f \
+  $(foreach param,$(2),-G$(param)) --Mdir $(1)/obj --top-module tb_skr_sift -o $(1)/Vtb_skr_sift \
+  $(foreach list,$(TOP_LISTS),-F $(list)) $(ROOT)/dv/verilator/main.cpp \
+  $(TOP_VERILATOR_DIR)/libskr_dpi.a > $(1)/build.log 2>&1 || (tail -30 $(1)/build.log; exit 1)
+
+# $(call top_verilator_run,DIR,TEST)
+top_verilator_run = start=$$(date +%s); status=0; \
+  $(1)/Vtb_skr_sift +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 \
+    +COVERAGE_FILE=$(1)/$(2).dat $(call top_plusargs,$(2)) > $(1)/$(2).log 2>&1 || status=$$?; \
+  $(call top_result,$(2),$(1)/$(2).log,$(1)/$(2).result)
+
 $(TOP_VERILATOR_BIN): $(TOP_VERILATOR_DIR)/libskr_dpi.a $(ROOT)/dv/verilator/main.cpp \
     $(ROOT)/dv/verilator/verilator.f top-force
-	$(TOP_VERILATOR) --cc --exe --build -j 4 -F $(ROOT)/dv/verilator/verilator.f \
-	  --Mdir $(TOP_VERILATOR_DIR)/obj --top-module tb_skr_sift -o $@ \
-	  $(foreach list,$(TOP_LISTS),-F $(list)) $(ROOT)/dv/verilator/main.cpp \
-	  $(TOP_VERILATOR_DIR)/libskr_dpi.a > $(TOP_VERILATOR_DIR)/build.log 2>&1 \
-	  || (tail -30 $(TOP_VERILATOR_DIR)/build.log; exit 1)
+	$(call top_verilator_build,$(TOP_VERILATOR_DIR),)
 
 $(TOP_VERILATOR_DIR)/%.result: $(TOP_VERILATOR_BIN) top-force
-	@start=$$(date +%s); status=0; \
-	$(TOP_VERILATOR_BIN) +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 \
-	  +COVERAGE_FILE=$(TOP_VERILATOR_DIR)/$*.dat $(call top_plusargs,$*) \
-	  > $(TOP_VERILATOR_DIR)/$*.log 2>&1 || status=$$?; \
-	$(call top_result,$*,$(TOP_VERILATOR_DIR)/$*.log,$@)
+	@$(call top_verilator_run,$(TOP_VERILATOR_DIR),$*)
+
+define top_param_rules
+$(1)/Vtb_skr_sift: $(TOP_VERILATOR_DIR)/libskr_dpi.a $(ROOT)/dv/verilator/main.cpp \
+    $(ROOT)/dv/verilator/verilator.f top-force
+	@mkdir -p $(1)
+	$$(call top_verilator_build,$(1),$(2))
+
+$(1)/%.result: $(1)/Vtb_skr_sift top-force
+	@$$(call top_verilator_run,$(1),$$*)
+endef
+top_param_seen :=
+$(foreach test,$(TOP_PARAM_TESTS),$(if $(filter $(call top_param_dir,$(test)),$(top_param_seen)),,\
+  $(eval top_param_seen += $(call top_param_dir,$(test)))\
+  $(eval $(call top_param_rules,$(call top_param_dir,$(test)),$(TOP_PARAMS.$(test))))))
 
 top-force:
