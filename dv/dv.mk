@@ -114,6 +114,11 @@ TOP_ARGS.frame_dense_1024x88_s512 := +TEST=frame +SCENE=dense_1024x88 +SETTINGS=
   +OCTAVES=2 +STRIPE=512
 TOP_ARGS.frame_dense_1024x88_s128 := +TEST=frame +SCENE=dense_1024x88 +SETTINGS=low_contrast \
   +OCTAVES=2 +STRIPE=128 +TRAFFIC=harsh
+# Keypoint path cost on a keypoint-bound and on a budget-bound 1024x256 pass.
+TOP_ARGS.perf_kp := +TEST=perf_kp +SCENE=dense_1024x256 +SETTINGS=one_octave +STRIPE=512 \
+  +LABEL=perf-kp
+TOP_ARGS.perf_budget := +TEST=perf_kp +SCENE=dense_1024x256 +SETTINGS=budget4 +OCTAVES=1 \
+  +STRIPE=512 +LABEL=perf-budget
 
 # Every test expects the full records of the keypoint path.
 top_plusargs = +CASES=$(TOP_CASES) +SEED=$(TOP_SEED) +FULL_RECORDS $(TOP_ARGS.$(1))
@@ -132,7 +137,7 @@ top_result = if [ $$status -eq 0 ] && grep -q "^TEST PASSED: " $(2); then \
 top_summary = passed=$$(cat $(1) | grep -c '^PASS'); failed=$$(cat $(1) | grep -c -v '^PASS'); \
   echo "$(2): $$passed passed, $$failed failed"; test $$failed -eq 0 && test $$passed -gt 0
 
-.PHONY: test-top test-top-verilator perf-front
+.PHONY: test-top test-top-verilator perf-front perf-kp perf-budget accuracy-rtl
 
 # SIMULATOR
 test-top: $(TOP_TESTS:%=$(TOP_BUILD)/sim/%.result)
@@ -147,6 +152,34 @@ $(TOP_BUILD)/sim/%.result: top-force
 perf-front: $(TOP_BUILD)/sim/perf.result
 	@grep "^perf-front" $(TOP_BUILD)/sim/perf.log
 	@$(call top_summary,$^,perf-front)
+
+perf: perf-kp perf-budget
+
+perf-kp perf-budget: perf-%: $(TOP_BUILD)/sim/perf_%.result
+	@grep "^perf-$*" $(TOP_BUILD)/sim/perf_$*.log
+	@$(call top_summary,$<,perf-$*)
+
+# ACCURACY OF THE RING
+# Every scene of the accuracy script runs at the script's settings, and the
+# records that the host takes are compared with the double model.
+ACCURACY_RTL_DIR := $(TOP_BUILD)/accuracy
+ACCURACY_RTL_SCENES ?= $(sort $(basename $(notdir $(wildcard $(TOP_CASES)/*.pgm))))
+
+accuracy: accuracy-rtl
+
+accuracy-rtl: $(ACCURACY_RTL_SCENES:%=$(ACCURACY_RTL_DIR)/%.result)
+	@$(call top_summary,$^,accuracy-rtl frames)
+	$(PYTHON) $(PY_DIR)/accuracy.py --dumps $(ACCURACY_RTL_DIR) \
+	  $(ACCURACY_RTL_SCENES:%=$(TOP_CASES)/%.pgm)
+
+accuracy_plusargs = +CASES=$(TOP_CASES) +SEED=$(TOP_SEED) +FULL_RECORDS +TEST=dump +SCENE=$(1) \
+  +SETTINGS=standard +STRIPE=256 +DUMP=$(ACCURACY_RTL_DIR)/$(1).hex
+
+$(ACCURACY_RTL_DIR)/%.result: top-force
+	@mkdir -p $(@D)
+	@start=$$(date +%s); status=0; rm -f $(@D)/$*.hex; \
+	$(call sim_run,$(TOP_LISTS),$(call top_sim_flags,dump) $(TOP_C),tb_skr_sift,$(TOP_SEED),$(call accuracy_plusargs,$*),$(@D)/$*.log) || status=$$?; \
+	$(call top_result,$*,$(@D)/$*.log,$@)
 
 # VERILATOR
 TOP_VERILATOR_DIR := $(TOP_BUILD)/verilator

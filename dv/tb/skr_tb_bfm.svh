@@ -237,6 +237,7 @@ int          host_read = 0;
 int          most_fill = 0;  // largest ring fill the host has seen
 longint      ring_base = 0;
 int          ring_size = 0;
+int          dump_file = 0;  // every record taken is written here while open
 
 task automatic take_record(int index);
   int unsigned words[RECORD_WORDS];
@@ -246,6 +247,9 @@ task automatic take_record(int index);
     skr_mem_read_beat(addr + 4 * word, beat);
     for (int part = 0; part < 4; part++) words[word+part] = beat[part];
   end
+  if (dump_file != 0)
+    for (int word = 0; word < RECORD_WORDS; word++)
+      $fwrite(dump_file, "%08h%s", words[word], word == RECORD_WORDS - 1 ? "\n" : " ");
   score_record(words, index);
 endtask
 

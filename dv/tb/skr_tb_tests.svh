@@ -953,6 +953,7 @@ endtask
 
 `include "skr_tb_ring_tests.svh"
 `include "skr_tb_kp_tests.svh"
+`include "skr_tb_measure_tests.svh"
 
 // MAIN
 initial begin
@@ -993,6 +994,8 @@ initial begin
     "meet_ring_rd": test_meet_ring_rd();
     "peaks_ring_full": test_peaks_ring_full();
     "budget_off": test_budget_off();
+    "perf_kp": test_perf_kp();
+    "dump": test_dump();
     default: check(0, {"unknown test ", test_name});
   endcase
   repeat (20) @(posedge clk);

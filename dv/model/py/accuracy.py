@@ -114,6 +114,15 @@ def report(name, tally):
     return found, extra, close
 
 
+def read_dump(path, record_bytes):
+    # One record a line, 32-bit words in hexadecimal, word 0 first.
+    lines = pathlib.Path(path).read_text().split("\n")
+    words = [[int(word, 16) for word in line.split()] for line in lines if line.strip()]
+    if any(len(record) * 4 != record_bytes for record in words):
+        raise ValueError(f"{path} holds a line that is not one {record_bytes}-byte record")
+    return np.array(words, dtype="<u4").reshape(-1, record_bytes // 4).view(np.uint8)
+
+
 def check_known_scales(settings):
     pixels, maxval = read_pgm(BLOB_SCENE)
     records, _ = sift_double.run_frame(pixels, maxval, settings)
@@ -142,6 +151,7 @@ def main():
     parser.add_argument("--model-lib", default="build/model/libskr_model.so")
     parser.add_argument("--settings", default=str(CASES / "standard.set"))
     parser.add_argument("--records", help="ring dump of one scene, records in ring order")
+    parser.add_argument("--dumps", help="folder of the testbench's ring dumps, SCENE.hex for each scene")
     parser.add_argument("--record-bytes", type=int, default=144, choices=(16, 144))
     parser.add_argument("scenes", nargs="*")
     args = parser.parse_args()
@@ -154,7 +164,11 @@ def main():
             raise FileNotFoundError(f"no scenes in {CASES}")
         if args.records and len(scenes) != 1:
             raise ValueError("a ring dump goes with exactly one scene")
-        model = None if args.records else BitExactModel(args.model_lib)
+        if args.records and args.dumps:
+            raise ValueError("--records and --dumps exclude each other")
+        model = None if args.records or args.dumps else BitExactModel(args.model_lib)
+        source = "RTL ring dumps" if args.records or args.dumps else "bit-exact model"
+        print(f"records of the {source} against the double model")
 
         total = dict.fromkeys(("reference", "measured", "found", "extra", "bytes", "close_bytes"), 0)
         for scene in scenes:
@@ -165,6 +179,9 @@ def main():
                 if data.size % args.record_bytes:
                     raise ValueError(f"{args.records} is not a whole number of records")
                 measured = data.reshape(-1, args.record_bytes)
+            elif args.dumps:
+                measured = read_dump(pathlib.Path(args.dumps) / f"{pathlib.Path(scene).stem}.hex",
+                                     args.record_bytes)
             else:
                 model.run(scene, settings.registers)
                 measured = model.records()
@@ -179,7 +196,7 @@ def main():
         print(f"FAIL accuracy could not run: {error}")
         return 1
 
-    found, extra, close = report("all scenes", total)
+    found, extra, close = report(f"all scenes, {source}", total)
     misses = [] if blobs_found else ["the double model missed a blob of known scale"]
     if found < FOUND_TARGET:
         misses.append(f"found {100 * found:.2f}% is below {100 * FOUND_TARGET:.0f}%")
@@ -192,7 +209,7 @@ def main():
     for miss in misses:
         print(f"FAIL {miss}")
     if not misses:
-        print("accuracy: every target met")
+        print(f"accuracy of the {source}: every target met")
     return 1 if misses else 0
 
 
