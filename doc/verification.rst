@@ -83,6 +83,11 @@ are not in the build yet.
      - orientation jobs and whole records exactly against the model, with
        plateaus, flat frames, border keypoints, rotated lattices and every
        kind of stall
+   * - ``test-orient`` on ``valley_96x96``
+     - keypoints whose every vote lies exactly midway between two bin
+       centres (45 or 225 degrees), one of them with a peak on each side
+       of the valley. The testbench's own histogram checks that every vote
+       of these keypoints is split in half
    * - ``frame_*``
      - 64x64 to 1024x256, 8-bit and 10-bit, stripe widths 64 to 512 with
        narrow last stripes, calm to harsh bus traffic, a ring that wraps and
@@ -90,6 +95,30 @@ are not in the build yet.
        without the descriptor, every record and counter against the model
    * - ``frame_flat_64x64``
      - a flat frame, where every gradient is zero and no record comes out
+   * - ``frame_blobs_128x72_octaves4_s64``, ``_s128``,
+       ``frame_blobs_128x88_octaves4``, ``frame_pyramid_384x216_s64``,
+       ``_s256``
+     - four octaves whose last octave has an odd height: 16x9, where no
+       candidate fits the border rule, 16x11 with a keypoint in its only
+       candidate row, and 48x27 with ten keypoints, the lowest at row 21
+   * - ``frame_checker_64x64_octaves4_s64``, ``_s512``
+     - the smallest frame with four octaves, whose last octave is 8x8
+   * - ``frame_checker10_128x64_octaves2``, ``_octaves4``
+     - the full-range 10-bit checkerboard over two and four octaves
+   * - ``frame_dense_1024x88_s512``, ``_s128``
+     - dense keypoints past the tile cap across the short last tile row of
+       every stripe (24 rows in octave 0, 12 in octave 1) and on into the
+       next stripe
+   * - ``peaks_ring_full_checker``, ``peaks_ring_full_blobs``
+     - a keypoint with four orientation peaks whose first record takes the
+       last free slot of the ring. The ring is sized from the model's
+       records and the host takes nothing during the frame, so exactly the
+       records before the keypoint and its first peak are kept, and every
+       later record is counted in ``CNT_DROP_RING_FULL``
+   * - ``budget_off_dense_128x64``, ``budget_off_dense_1024x88``
+     - the build with ``BUDGET_EN`` 0 and ``BUDGET`` 4, where the tile cap
+       applies. The model first shows that the selector would keep other
+       records. Verilator runs these in a build of their own
    * - ``frame_dense_budget4``, ``frame_dense1024_budget4``,
        ``frame_mixed_budget4_octaves2``
      - the budget selector on dense tiles and over two octaves, against the
@@ -124,12 +153,64 @@ are not in the build yet.
        issue decision itself is internal and cannot be timed from the
        ports, so the second test only shows the decision is not taken at
        or after the address handshake
-   * - ``make perf``
-     - pixels per clock of the filter bank over a 1024x256 pass
+   * - ``make perf``, ``make accuracy``
+     - the measured targets below
    * - planned
-     - clocks per keypoint, four octaves and an odd last octave, four
-       orientation peaks with the ring one record from full, a register
-       write in the clock a frame begins
+     - a register write in the clock a frame begins
+
+Measured targets
+----------------
+
+Each figure is printed on a line that names it, and its make target fails
+when the run fails or the figure misses its target. Every frame is checked
+against the model as in the tests above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measurement
+     - target
+     - make target
+   * - filter bank throughput
+     - 2 ``CNT_FRONT_PAIRS`` / ``CNT_FRONT_CYCLES`` on ``cloud_1024x256``,
+       one octave, stripe width 512
+     - at least 1.9 pixels a clock
+     - ``perf-front``
+   * - clocks per keypoint c_kp
+     - ``CNT_KP_CYCLES`` / ``CNT_RECORD_JOBS`` on ``dense_1024x256``, one
+       octave, stripe width 512, ``CONTRAST`` 655
+     - at most 160
+     - ``perf-kp``
+   * - clocks per record with the budget on
+     - ``CNT_KP_CYCLES`` / ``CNT_RECORDS`` on ``dense_1024x256`` with
+       ``budget4.set``, one octave, stripe width 512
+     - at most 160
+     - ``perf-budget``
+   * - accuracy of the RTL's records
+     - the records the host takes in a frame of every scene at
+       ``standard.set``, against the double model
+     - as for the model checks
+     - ``accuracy-rtl``
+
+``CNT_KP_CYCLES`` counts the clocks in which the orientation or the
+descriptor unit holds a job, waits for the window memory included. Each
+orientation peak is a keypoint of its own, so the cost is taken per record.
+On a pass where the keypoint queue never runs dry, these clocks are the
+time the keypoint path needs, and the front streams alongside as far as the
+queue lets it. ``perf-kp`` therefore fails unless the keypoint path is busy
+in at least 90% of the frame's clocks. On a sparse pass the same ratio
+counts each keypoint's whole latency and overstates the cost, which is why
+the budget-bound figure is an upper bound. The dense scene gives about 1.6
+records a keypoint, and the peaks of one keypoint share its orientation
+work, so a scene of single-peak keypoints would cost more per record. Both
+runs therefore also print the cost per keypoint before orientation splits
+it, and the frame's clocks per record.
+
+For ``accuracy-rtl`` the testbench writes each record the host takes to
+``build/top/accuracy/SCENE.hex``, one line of 32-bit words in hexadecimal a
+record, and ``dv/model/py/accuracy.py --dumps`` scores these files as it
+scores the model's records.
 
 Cover points
 ------------
