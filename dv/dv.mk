@@ -22,7 +22,12 @@ TOP_TESTS := regs staged reset \
   stop_abort stop_abort_held stop_read stop_read_decerr stop_read_id stop_write stop_write_split \
   stop_write_decerr stop_abort_dense abort_mid_record ring_shrink ring_shrink_wait meet_done_w1c \
   meet_ring_rd frame_flat_64x64 frame_dense_budget4 frame_dense1024_budget4 frame_mixed_budget4_octaves2 \
-  $(TOP_WIDTH_TESTS)
+  $(TOP_WIDTH_TESTS) \
+  frame_blobs_128x72_octaves4_s64 frame_blobs_128x72_octaves4_s128 frame_blobs_128x88_octaves4 \
+  frame_pyramid_384x216_s64 frame_pyramid_384x216_s256 frame_checker_64x64_octaves4_s64 \
+  frame_checker_64x64_octaves4_s512 frame_checker10_128x64_octaves2 frame_checker10_128x64_octaves4 \
+  peaks_ring_full_checker peaks_ring_full_blobs budget_off_dense_128x64 budget_off_dense_1024x88 \
+  frame_dense_1024x88_s512 frame_dense_1024x88_s128
 
 TOP_ARGS.regs := +TEST=regs
 TOP_ARGS.staged := +TEST=staged
@@ -71,6 +76,49 @@ TOP_ARGS.frame_dense1024_budget4 := +TEST=frame +SCENE=dense_1024x256 +SETTINGS=
 TOP_ARGS.frame_mixed_budget4_octaves2 := +TEST=frame +SCENE=mixed_256x256 +SETTINGS=budget4 \
   +OCTAVES=2 +STRIPE=128
 TOP_ARGS.perf := +TEST=perf
+# Four octaves. The last octave is 16x9, where no candidate fits the border
+# rule, 16x11, 48x27 and 8x8.
+TOP_ARGS.frame_blobs_128x72_octaves4_s64 := +TEST=frame +SCENE=blobs_128x72 +SETTINGS=standard \
+  +STRIPE=64
+TOP_ARGS.frame_blobs_128x72_octaves4_s128 := +TEST=frame +SCENE=blobs_128x72 +SETTINGS=standard \
+  +STRIPE=128 +TRAFFIC=harsh
+TOP_ARGS.frame_blobs_128x88_octaves4 := +TEST=frame +SCENE=blobs_128x88 +SETTINGS=standard +STRIPE=64
+TOP_ARGS.frame_pyramid_384x216_s64 := +TEST=frame +SCENE=pyramid_384x216 +SETTINGS=standard \
+  +STRIPE=64
+TOP_ARGS.frame_pyramid_384x216_s256 := +TEST=frame +SCENE=pyramid_384x216 +SETTINGS=standard \
+  +STRIPE=256 +TRAFFIC=harsh
+TOP_ARGS.frame_checker_64x64_octaves4_s64 := +TEST=frame +SCENE=checker_64x64 +SETTINGS=standard \
+  +STRIPE=64
+TOP_ARGS.frame_checker_64x64_octaves4_s512 := +TEST=frame +SCENE=checker_64x64 +SETTINGS=standard \
+  +STRIPE=512 +TRAFFIC=harsh
+# The full-range 10-bit checkerboard over several octaves.
+TOP_ARGS.frame_checker10_128x64_octaves2 := +TEST=frame +SCENE=checker10_128x64 +FMT10=1 \
+  +SETTINGS=standard +OCTAVES=2 +STRIPE=64 +TRAFFIC=harsh
+TOP_ARGS.frame_checker10_128x64_octaves4 := +TEST=frame +SCENE=checker10_128x64 +FMT10=1 \
+  +SETTINGS=standard +STRIPE=128
+# A keypoint of four peaks whose first record takes the last free slot.
+TOP_ARGS.peaks_ring_full_checker := +TEST=peaks_ring_full +SCENE=checker_64x64 +SETTINGS=one_octave \
+  +STRIPE=64 +LAST_KEYPOINT
+TOP_ARGS.peaks_ring_full_blobs := +TEST=peaks_ring_full +SCENE=blobs_256x128 +SETTINGS=standard \
+  +OCTAVES=2 +STRIPE=128 +TRAFFIC=harsh
+# The build without the budget selector, with BUDGET 4.
+TOP_ARGS.budget_off_dense_128x64 := +TEST=budget_off +SCENE=dense_128x64 +SETTINGS=budget4 \
+  +OCTAVES=1 +STRIPE=64
+TOP_PARAMS.budget_off_dense_128x64 := BUDGET_EN=0
+TOP_ARGS.budget_off_dense_1024x88 := +TEST=budget_off +SCENE=dense_1024x88 +SETTINGS=budget4 \
+  +OCTAVES=2 +STRIPE=256 +TRAFFIC=harsh
+TOP_PARAMS.budget_off_dense_1024x88 := BUDGET_EN=0
+# Dense keypoints across the short last tile row of each stripe, 24 rows in
+# octave 0 and 12 in octave 1.
+TOP_ARGS.frame_dense_1024x88_s512 := +TEST=frame +SCENE=dense_1024x88 +SETTINGS=low_contrast \
+  +OCTAVES=2 +STRIPE=512
+TOP_ARGS.frame_dense_1024x88_s128 := +TEST=frame +SCENE=dense_1024x88 +SETTINGS=low_contrast \
+  +OCTAVES=2 +STRIPE=128 +TRAFFIC=harsh
+# Keypoint path cost on a keypoint-bound and on a budget-bound 1024x256 pass.
+TOP_ARGS.perf_kp := +TEST=perf_kp +SCENE=dense_1024x256 +SETTINGS=one_octave +STRIPE=512 \
+  +LABEL=perf-kp
+TOP_ARGS.perf_budget := +TEST=perf_kp +SCENE=dense_1024x256 +SETTINGS=budget4 +OCTAVES=1 \
+  +STRIPE=512 +LABEL=perf-budget
 
 # Every test expects the full records of the keypoint path.
 top_plusargs = +CASES=$(TOP_CASES) +SEED=$(TOP_SEED) +FULL_RECORDS $(TOP_ARGS.$(1))
@@ -89,7 +137,7 @@ top_result = if [ $$status -eq 0 ] && grep -q "^TEST PASSED: " $(2); then \
 top_summary = passed=$$(cat $(1) | grep -c '^PASS'); failed=$$(cat $(1) | grep -c -v '^PASS'); \
   echo "$(2): $$passed passed, $$failed failed"; test $$failed -eq 0 && test $$passed -gt 0
 
-.PHONY: test-top test-top-verilator perf-front
+.PHONY: test-top test-top-verilator perf-front perf-kp perf-budget accuracy-rtl
 
 # SIMULATOR
 test-top: $(TOP_TESTS:%=$(TOP_BUILD)/sim/%.result)
@@ -105,16 +153,51 @@ perf-front: $(TOP_BUILD)/sim/perf.result
 	@grep "^perf-front" $(TOP_BUILD)/sim/perf.log
 	@$(call top_summary,$^,perf-front)
 
+perf: perf-kp perf-budget
+
+perf-kp perf-budget: perf-%: $(TOP_BUILD)/sim/perf_%.result
+	@grep "^perf-$*" $(TOP_BUILD)/sim/perf_$*.log
+	@$(call top_summary,$<,perf-$*)
+
+# ACCURACY OF THE RING
+# Every scene of the accuracy script runs at the script's settings, and the
+# records that the host takes are compared with the double model.
+ACCURACY_RTL_DIR := $(TOP_BUILD)/accuracy
+ACCURACY_RTL_SCENES ?= $(sort $(basename $(notdir $(wildcard $(TOP_CASES)/*.pgm))))
+
+accuracy: accuracy-rtl
+
+accuracy-rtl: $(ACCURACY_RTL_SCENES:%=$(ACCURACY_RTL_DIR)/%.result)
+	@$(call top_summary,$^,accuracy-rtl frames)
+	$(PYTHON) $(PY_DIR)/accuracy.py --dumps $(ACCURACY_RTL_DIR) \
+	  $(ACCURACY_RTL_SCENES:%=$(TOP_CASES)/%.pgm)
+
+accuracy_plusargs = +CASES=$(TOP_CASES) +SEED=$(TOP_SEED) +FULL_RECORDS +TEST=dump +SCENE=$(1) \
+  +SETTINGS=standard +STRIPE=256 +DUMP=$(ACCURACY_RTL_DIR)/$(1).hex
+
+$(ACCURACY_RTL_DIR)/%.result: top-force
+	@mkdir -p $(@D)
+	@start=$$(date +%s); status=0; rm -f $(@D)/$*.hex; \
+	$(call sim_run,$(TOP_LISTS),$(call top_sim_flags,dump) $(TOP_C),tb_skr_sift,$(TOP_SEED),$(call accuracy_plusargs,$*),$(@D)/$*.log) || status=$$?; \
+	$(call top_result,$*,$(@D)/$*.log,$@)
+
 # VERILATOR
 TOP_VERILATOR_DIR := $(TOP_BUILD)/verilator
 TOP_VERILATOR_BIN := $(TOP_VERILATOR_DIR)/Vtb_skr_sift
 
-# One build of default parameters runs every test that needs no other.
+# One build of default parameters runs every test that needs no other. Each
+# other set of parameters gets a build of its own, in a folder named after
+# it (verilator-BUDGET_EN0).
 TOP_VERILATOR_TESTS := $(foreach test,$(TOP_TESTS),$(if $(TOP_PARAMS.$(test)),,$(test)))
+TOP_PARAM_TESTS := $(foreach test,$(TOP_TESTS),$(if $(TOP_PARAMS.$(test)),$(test)))
+top_space := $() $()
+top_param_dir = $(TOP_VERILATOR_DIR)-$(subst $(top_space),-,$(subst =,,$(strip $(TOP_PARAMS.$(1)))))
+TOP_VERILATOR_RESULTS := $(TOP_VERILATOR_TESTS:%=$(TOP_VERILATOR_DIR)/%.result) \
+  $(foreach test,$(TOP_PARAM_TESTS),$(call top_param_dir,$(test))/$(test).result)
 
-test-top-verilator: $(TOP_VERILATOR_TESTS:%=$(TOP_VERILATOR_DIR)/%.result)
+test-top-verilator: $(TOP_VERILATOR_RESULTS)
 	@$(TOP_VERILATOR_COVERAGE) -write $(TOP_VERILATOR_DIR)/coverage.dat \
-	  $(wildcard $(TOP_VERILATOR_TESTS:%=$(TOP_VERILATOR_DIR)/%.dat)) > /dev/null
+	  $(wildcard $(TOP_VERILATOR_RESULTS:%.result=%.dat)) > /dev/null
 	@$(call top_summary,$^,test-top-verilator)
 
 $(TOP_VERILATOR_DIR)/libskr_dpi.a: $(TOP_C) $(ROOT)/dv/model/c/skr_model.h
@@ -122,19 +205,37 @@ $(TOP_VERILATOR_DIR)/libskr_dpi.a: $(TOP_C) $(ROOT)/dv/model/c/skr_model.h
 	cd $(@D)/dpi && $(MODEL_CC) $(TOP_CFLAGS) -c $(TOP_C)
 	rm -f $@ && ar rcs $@ $(@D)/dpi/*.o
 
+# $(call top_verilator_build,DIR,PARAMS)
+top_verilator_build = $(TOP_VERILATOR) --cc --exe --build -j 4 -F $(ROOT)/dv/verilator/verilator.f \
+  $(foreach param,$(2),-G$(param)) --Mdir $(1)/obj --top-module tb_skr_sift -o $(1)/Vtb_skr_sift \
+  $(foreach list,$(TOP_LISTS),-F $(list)) $(ROOT)/dv/verilator/main.cpp \
+  $(TOP_VERILATOR_DIR)/libskr_dpi.a > $(1)/build.log 2>&1 || (tail -30 $(1)/build.log; exit 1)
+
+# $(call top_verilator_run,DIR,TEST)
+top_verilator_run = start=$$(date +%s); status=0; \
+  $(1)/Vtb_skr_sift +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 \
+    +COVERAGE_FILE=$(1)/$(2).dat $(call top_plusargs,$(2)) > $(1)/$(2).log 2>&1 || status=$$?; \
+  $(call top_result,$(2),$(1)/$(2).log,$(1)/$(2).result)
+
 $(TOP_VERILATOR_BIN): $(TOP_VERILATOR_DIR)/libskr_dpi.a $(ROOT)/dv/verilator/main.cpp \
     $(ROOT)/dv/verilator/verilator.f top-force
-	$(TOP_VERILATOR) --cc --exe --build -j 4 -F $(ROOT)/dv/verilator/verilator.f \
-	  --Mdir $(TOP_VERILATOR_DIR)/obj --top-module tb_skr_sift -o $@ \
-	  $(foreach list,$(TOP_LISTS),-F $(list)) $(ROOT)/dv/verilator/main.cpp \
-	  $(TOP_VERILATOR_DIR)/libskr_dpi.a > $(TOP_VERILATOR_DIR)/build.log 2>&1 \
-	  || (tail -30 $(TOP_VERILATOR_DIR)/build.log; exit 1)
+	$(call top_verilator_build,$(TOP_VERILATOR_DIR),)
 
 $(TOP_VERILATOR_DIR)/%.result: $(TOP_VERILATOR_BIN) top-force
-	@start=$$(date +%s); status=0; \
-	$(TOP_VERILATOR_BIN) +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 \
-	  +COVERAGE_FILE=$(TOP_VERILATOR_DIR)/$*.dat $(call top_plusargs,$*) \
-	  > $(TOP_VERILATOR_DIR)/$*.log 2>&1 || status=$$?; \
-	$(call top_result,$*,$(TOP_VERILATOR_DIR)/$*.log,$@)
+	@$(call top_verilator_run,$(TOP_VERILATOR_DIR),$*)
+
+define top_param_rules
+$(1)/Vtb_skr_sift: $(TOP_VERILATOR_DIR)/libskr_dpi.a $(ROOT)/dv/verilator/main.cpp \
+    $(ROOT)/dv/verilator/verilator.f top-force
+	@mkdir -p $(1)
+	$$(call top_verilator_build,$(1),$(2))
+
+$(1)/%.result: $(1)/Vtb_skr_sift top-force
+	@$$(call top_verilator_run,$(1),$$*)
+endef
+top_param_seen :=
+$(foreach test,$(TOP_PARAM_TESTS),$(if $(filter $(call top_param_dir,$(test)),$(top_param_seen)),,\
+  $(eval top_param_seen += $(call top_param_dir,$(test)))\
+  $(eval $(call top_param_rules,$(call top_param_dir,$(test)),$(TOP_PARAMS.$(test))))))
 
 top-force:
