@@ -29,8 +29,8 @@ module skr_ram_1r1w
 
     // FLOP ARRAY
     logic [WIDTH-1:0] mem[DEPTH];
-    logic unused_reset;
     logic [WIDTH-1:0] rd_data_r;
+    logic unused_reset;
 
     always_ff @(posedge i_clk) begin
       if (i_wr_en) mem[i_wr_addr] <= i_wr_data;

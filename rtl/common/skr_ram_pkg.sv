@@ -143,14 +143,14 @@ package skr_ram_pkg;
     return tile_rows(shape, depth) * tile_cols(shape, width);
   endfunction
 
-  // in nm2
+  // Footprint in square nm
   function automatic longint unsigned tile_footprint(shape_e shape, int unsigned depth,
                                                      int unsigned width);
     longint unsigned size_x;
     longint unsigned size_y;
     size_x = shape_size_x(shape) + 2 * HALO_NM;
     size_y = shape_size_y(shape) + 2 * HALO_NM;
-    return longint'(tile_count(shape, depth, width)) * size_x * size_y;
+    return 64'(tile_count(shape, depth, width)) * size_x * size_y;
   endfunction
 
   // The fewest macros among the tilings whose footprint is within the margin of

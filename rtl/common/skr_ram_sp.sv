@@ -28,8 +28,8 @@ module skr_ram_sp
 
     // FLOP ARRAY
     logic [WIDTH-1:0] mem[DEPTH];
-    logic unused_reset;
     logic [WIDTH-1:0] rdata_r;
+    logic unused_reset;
 
     always_ff @(posedge i_clk) begin
       if (i_en && i_we) mem[i_addr] <= i_wdata;
