@@ -9,3 +9,6 @@ lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/skr_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/rtl/refine/skr_kp_tables_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/rtl/arith/skr_arith_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/rtl/refine/skr_refine_pkg.sv"
+
+// A unit without a RAM wrapper reads the RAM package and uses none of its constants.
+lint_off -rule UNUSEDPARAM -file "*/rtl/common/skr_ram_pkg.sv"

@@ -15,7 +15,6 @@ module skr_fifo #(
     output logic [COUNT_W-1:0] o_count
 );
 
-  localparam int unsigned FLOP_BITS = 4096;
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam logic [PTR_W-1:0] LAST_PTR = PTR_W'(DEPTH - 1);
 
@@ -37,7 +36,7 @@ module skr_fifo #(
   assign o_count = count_r;
   assign o_full  = (count_r == COUNT_W'(DEPTH));
 
-  if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flops
+  if (DEPTH * WIDTH <= skr_ram_pkg::FLOP_BITS) begin : g_flops
 
     // FLOP STORE
     logic [WIDTH-1:0] mem      [DEPTH];
