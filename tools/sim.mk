@@ -1,9 +1,14 @@
 # SIMULATOR
 POPPY ?= poppy
 
+# Compiled designs are kept here and reused by every run of the same sources,
+# parameters and options. The simulator checks the sources again before it
+# reuses one, so an edited file is compiled anew.
+SIM_CACHE ?= $(abspath $(or $(BUILD),build)/sim-cache)
+
 # $(call sim_run,FILELISTS,EXTRA_SOURCES,TOP,SEED,PLUSARGS,LOG)
 # Compiles and runs in one step. File lists take paths relative to themselves.
-sim_run = $(POPPY) sim $(foreach list,$(1),-F $(list)) $(2) --top $(3) --seed $(4) $(5) > $(6) 2>&1
+sim_run = $(POPPY) sim --cache $(SIM_CACHE) $(foreach list,$(1),-F $(list)) $(2) --top $(3) --seed $(4) $(5) > $(6) 2>&1
 
 # Options that go with the sources of sim_run.
 # $(call sim_timescale,UNIT/PRECISION) for sources that set none.
@@ -13,3 +18,7 @@ sim_timescale = --timescale $(1)
 sim_random_start = --two-state=random:$(1) --two-state-module $(2)
 # $(call sim_param,NAME,VALUE) sets a parameter of the top.
 sim_param = -G$(1)=$(2)
+# $(call sim_dpi_lib,PATH) loads PATH.so for the DPI imports. C sources given
+# to sim_run instead are compiled on every run. A design with DPI imports is
+# never kept in the cache.
+sim_dpi_lib = -sv_lib $(1)
