@@ -1,8 +1,8 @@
 # CORDIC AND RECIPROCAL SQUARE ROOT UNIT TESTS
 # From the repository root: make -f dv/unit/arith/arith.mk test-arith
 
-ifndef sim_run
-include tools/sim.mk
+ifndef UNIT_BUILD
+include dv/unit/common/unit.mk
 endif
 
 ARITH_BUILD ?= $(or $(BUILD),build)/unit/arith
@@ -10,15 +10,14 @@ ARITH_SEED ?= 1
 ARITH_TABLES ?= rtl/refine/skr_kp_tables_pkg.sv
 ARITH_SWEEP_STEP ?= 1
 ARITH_VERILATOR_SWEEP_STEP ?= 16
-ARITH_CC ?= gcc
-ARITH_VERILATOR ?= verilator
 ARITH_TESTS := cordic_vector cordic_rotate rsqrt
 ARITH_UNIT_DIR := dv/unit/arith
-ARITH_MODEL_DIR := dv/model/c
-ARITH_MODEL_SRCS := $(addprefix $(ARITH_MODEL_DIR)/,skr_model.c skr_keypoint.c skr_mem.c)
 ARITH_RTL := $(wildcard rtl/arith/*.sv) rtl/arith/arith.f
 ARITH_LISTS = $(ARITH_BUILD)/tables.f rtl/arith/arith.f $(ARITH_UNIT_DIR)/tb_skr_$(1).f
 ARITH_PLUSARGS := +seed=$(ARITH_SEED)
+
+UNIT_COVERAGE += $(ARITH_TESTS:%=$(UNIT_COVERAGE_DIR)/arith_%.dat)
+UNIT_VERILATOR_TARGETS += test-arith-verilator
 
 .PHONY: test-arith test-arith-sim test-arith-verilator arith-force
 
@@ -44,10 +43,10 @@ arith_summary = passed=$$(cat $(1) | grep -c '^PASS'); failed=$$(cat $(1) | grep
 test-arith-sim: $(ARITH_TESTS:%=$(ARITH_BUILD)/sim/%.result)
 	@$(call arith_summary,$^,test-arith-sim)
 
-$(ARITH_BUILD)/sim/%.result: $(ARITH_BUILD)/tables.f arith-force
+$(ARITH_BUILD)/sim/%.result: $(ARITH_BUILD)/tables.f $(MODEL_LIB) arith-force
 	@mkdir -p $(@D)
 	@start=$$(date +%s); status=0; \
-	$(call sim_run,$(call ARITH_LISTS,$*),$(ARITH_MODEL_SRCS),tb_skr_$*,$(ARITH_SEED),$(ARITH_PLUSARGS) +sweep_step=$(ARITH_SWEEP_STEP),$(ARITH_BUILD)/sim/$*.log) \
+	$(call sim_run,$(call ARITH_LISTS,$*),$(MODEL_SIM_LIB),tb_skr_$*,$(ARITH_SEED),$(ARITH_PLUSARGS) +sweep_step=$(ARITH_SWEEP_STEP),$(ARITH_BUILD)/sim/$*.log) \
 	  || status=$$?; \
 	$(call arith_result,$*,$(ARITH_BUILD)/sim/$*.log,$@)
 
@@ -57,22 +56,19 @@ ARITH_VERILATOR_DIR := $(ARITH_BUILD)/verilator
 test-arith-verilator: $(ARITH_TESTS:%=$(ARITH_VERILATOR_DIR)/%.result)
 	@$(call arith_summary,$^,test-arith-verilator)
 
-$(ARITH_VERILATOR_DIR)/libarith_dpi.a: $(ARITH_MODEL_SRCS) $(wildcard $(ARITH_MODEL_DIR)/*.h)
-	@mkdir -p $(@D)/dpi
-	cd $(@D)/dpi && $(ARITH_CC) -O2 -std=c11 -fPIC -I$(abspath $(ARITH_MODEL_DIR)) -c $(abspath $(ARITH_MODEL_SRCS))
-	rm -f $@ && ar rcs $@ $(@D)/dpi/*.o
-
-$(ARITH_VERILATOR_DIR)/%/sim: $(ARITH_VERILATOR_DIR)/libarith_dpi.a $(ARITH_BUILD)/tables.f \
+$(ARITH_VERILATOR_DIR)/%/sim: $(MODEL_ARCHIVE) $(ARITH_BUILD)/tables.f \
     $(wildcard $(ARITH_TABLES)) $(ARITH_RTL) $(ARITH_UNIT_DIR)/tb_skr_%.sv $(ARITH_UNIT_DIR)/tb_skr_%.f
 	@mkdir -p $(@D)
-	$(ARITH_VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	$(UNIT_VERILATOR) $(UNIT_VERILATOR_FLAGS) \
 	  --top-module tb_skr_$* --Mdir $(@D) -o sim $(foreach list,$(call ARITH_LISTS,$*),-F $(list)) \
-	  $(abspath $(ARITH_VERILATOR_DIR)/libarith_dpi.a) > $(@D)/build.log 2>&1 \
+	  $(MODEL_ARCHIVE) > $(@D)/build.log 2>&1 \
 	  || { tail -30 $(@D)/build.log; exit 1; }
 
 $(ARITH_VERILATOR_DIR)/%.result: $(ARITH_VERILATOR_DIR)/%/sim arith-force
-	@start=$$(date +%s); status=0; \
-	$< +verilator+seed+$(ARITH_SEED) $(ARITH_PLUSARGS) +sweep_step=$(ARITH_VERILATOR_SWEEP_STEP) > $(ARITH_VERILATOR_DIR)/$*.log 2>&1 || status=$$?; \
+	@mkdir -p $(UNIT_COVERAGE_DIR)
+	@start=$$(date +%s); status=0; rm -f $(UNIT_COVERAGE_DIR)/arith_$*.dat; \
+	$< +verilator+seed+$(ARITH_SEED) $(ARITH_PLUSARGS) +sweep_step=$(ARITH_VERILATOR_SWEEP_STEP) \
+	  $(call unit_coverage_file,arith_$*) > $(ARITH_VERILATOR_DIR)/$*.log 2>&1 || status=$$?; \
 	$(call arith_result,$*,$(ARITH_VERILATOR_DIR)/$*.log,$@)
 
 arith-force:

@@ -1,8 +1,8 @@
 # DESCRIPTOR UNIT TEST
 # From the repository root: make -f dv/unit/desc/desc.mk test-desc
 
-ifndef sim_run
-include tools/sim.mk
+ifndef UNIT_BUILD
+include dv/unit/common/unit.mk
 endif
 
 DESC_BUILD ?= $(or $(BUILD),build)/unit/desc
@@ -10,16 +10,15 @@ DESC_SEED ?= 1
 DESC_JOBS ?= 40
 DESC_VERILATOR_JOBS ?= 40
 DESC_CASES ?= dv/tests/cases
-DESC_CC ?= gcc
-DESC_VERILATOR ?= verilator
 DESC_UNIT_DIR := dv/unit/desc
-DESC_MODEL_DIR := dv/model/c
-DESC_MODEL_SRCS := $(addprefix $(DESC_MODEL_DIR)/,skr_model.c skr_keypoint.c skr_mem.c)
 DESC_PACKAGES := rtl/pkg/skr_pkg.sv rtl/refine/skr_kp_tables_pkg.sv
 DESC_LISTS = $(DESC_BUILD)/packages.f rtl/macros/macros.f rtl/common/common.f rtl/arith/arith.f \
   rtl/desc/desc.f $(DESC_UNIT_DIR)/tb_skr_desc.f
 DESC_RTL := $(DESC_PACKAGES) $(wildcard rtl/arith/*.sv rtl/common/*.sv rtl/desc/*.sv rtl/desc/desc.f)
 desc_plusargs = +SEED=$(DESC_SEED) +JOBS=$(1) +CASES=$(abspath $(DESC_CASES))
+
+UNIT_COVERAGE += $(UNIT_COVERAGE_DIR)/desc.dat
+UNIT_VERILATOR_TARGETS += test-desc-verilator
 
 .PHONY: test-desc test-desc-sim test-desc-verilator desc-force
 
@@ -47,11 +46,11 @@ desc_sim_flags.random_start = $(call sim_random_start,$(DESC_SEED),skr_desc)
 
 test-desc-sim: $(DESC_SIM_RUNS:%=$(DESC_BUILD)/sim/%.pass)
 
-$(DESC_BUILD)/sim/%.pass: $(DESC_BUILD)/packages.f desc-force
+$(DESC_BUILD)/sim/%.pass: $(DESC_BUILD)/packages.f $(MODEL_LIB) desc-force
 	@mkdir -p $(@D)
 	@rm -f $@
 	@start=$$(date +%s); status=0; \
-	$(call sim_run,$(DESC_LISTS),$(desc_sim_flags.$*) $(DESC_MODEL_SRCS),tb_skr_desc,$(DESC_SEED),$(call desc_plusargs,$(DESC_JOBS)),$(DESC_BUILD)/sim/$*.log) \
+	$(call sim_run,$(DESC_LISTS),$(desc_sim_flags.$*) $(MODEL_SIM_LIB),tb_skr_desc,$(DESC_SEED),$(call desc_plusargs,$(DESC_JOBS)),$(DESC_BUILD)/sim/$*.log) \
 	  || status=$$?; \
 	echo "test-desc-sim $*: exit $$status after $$(( $$(date +%s) - start ))s"; \
 	test $$status -eq 0 || { tail -30 $(DESC_BUILD)/sim/$*.log; exit 1; }
@@ -61,23 +60,19 @@ $(DESC_BUILD)/sim/%.pass: $(DESC_BUILD)/packages.f desc-force
 # VERILATOR
 DESC_VERILATOR_DIR := $(DESC_BUILD)/verilator
 
-$(DESC_VERILATOR_DIR)/libdesc_model.a: $(DESC_MODEL_SRCS) $(wildcard $(DESC_MODEL_DIR)/*.h)
-	@mkdir -p $(@D)/model
-	@cd $(@D)/model && $(DESC_CC) -O2 -std=c11 -fPIC -I$(abspath $(DESC_MODEL_DIR)) -c $(abspath $(DESC_MODEL_SRCS))
-	@rm -f $@ && ar rcs $@ $(@D)/model/*.o
-
-$(DESC_VERILATOR_DIR)/obj/Vtb_skr_desc: $(DESC_VERILATOR_DIR)/libdesc_model.a $(DESC_BUILD)/packages.f \
+$(DESC_VERILATOR_DIR)/obj/Vtb_skr_desc: $(MODEL_ARCHIVE) $(DESC_BUILD)/packages.f \
     $(DESC_RTL) $(DESC_UNIT_DIR)/tb_skr_desc.sv $(DESC_UNIT_DIR)/tb_skr_desc.f
 	@mkdir -p $(@D)
 	@echo "building the Verilator model of tb_skr_desc"
-	@$(DESC_VERILATOR) --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	@$(UNIT_VERILATOR) $(UNIT_VERILATOR_FLAGS) \
 	  --top-module tb_skr_desc --Mdir $(@D) -o Vtb_skr_desc $(foreach list,$(DESC_LISTS),-F $(list)) \
-	  $(abspath $(DESC_VERILATOR_DIR)/libdesc_model.a) > $(DESC_VERILATOR_DIR)/build.log 2>&1 \
+	  $(MODEL_ARCHIVE) > $(DESC_VERILATOR_DIR)/build.log 2>&1 \
 	  || { tail -30 $(DESC_VERILATOR_DIR)/build.log; exit 1; }
 
 test-desc-verilator: $(DESC_VERILATOR_DIR)/obj/Vtb_skr_desc
-	@start=$$(date +%s); status=0; \
-	$< +verilator+seed+$(DESC_SEED) +verilator+coverage+file+$(DESC_VERILATOR_DIR)/coverage.dat \
+	@mkdir -p $(UNIT_COVERAGE_DIR)
+	@start=$$(date +%s); status=0; rm -f $(UNIT_COVERAGE_DIR)/desc.dat; \
+	$< +verilator+seed+$(DESC_SEED) $(call unit_coverage_file,desc) \
 	  $(call desc_plusargs,$(DESC_VERILATOR_JOBS)) \
 	  > $(DESC_VERILATOR_DIR)/run.log 2>&1 || status=$$?; \
 	echo "test-desc-verilator: exit $$status after $$(( $$(date +%s) - start ))s"; \

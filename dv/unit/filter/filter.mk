@@ -1,4 +1,8 @@
 # FILTER BANK UNIT TEST
+ifndef UNIT_BUILD
+include dv/unit/common/unit.mk
+endif
+
 FILTER_UNIT_DIR := dv/unit/filter
 FILTER_BUILD_DIR ?= $(or $(BUILD),build)/unit/filter
 FILTER_SEED ?= 1
@@ -7,11 +11,13 @@ FILTER_LISTS := rtl/macros/macros.f rtl/common/common.f rtl/filter/filter.f
 FILTER_PKG := rtl/pkg/skr_pkg.sv
 FILTER_TB := $(FILTER_UNIT_DIR)/tb_skr_filter_bank.sv
 FILTER_PY ?= python3
-FILTER_VERILATOR ?= verilator
 FILTER_VERILATOR_FLAGS ?=
-FILTER_MODEL_LIB ?= $(or $(MODEL_LIB),build/model/libskr_model.so)
+FILTER_MODEL_LIB ?= $(MODEL_LIB)
 FILTER_SCENES := $(shell sed -n 's/.*"scene": *"\([^"]*\)".*/\1/p' $(FILTER_CASES) 2>/dev/null)
 FILTER_PLUSARGS = +seed=$(FILTER_SEED) +stim=$(FILTER_BUILD_DIR)/stim.txt
+
+UNIT_COVERAGE += $(UNIT_COVERAGE_DIR)/filter.dat
+UNIT_VERILATOR_TARGETS += test-filter-verilator
 
 .PHONY: test-filter test-filter-sim test-filter-verilator filter-stim
 
@@ -34,13 +40,15 @@ test-filter-sim: $(FILTER_BUILD_DIR)/stim.txt
 	@echo "test-filter-sim: passed"
 
 test-filter-verilator: $(FILTER_BUILD_DIR)/stim.txt
-	rm -f $(FILTER_BUILD_DIR)/verilator_dump.txt
-	$(FILTER_VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 $(FILTER_VERILATOR_FLAGS) \
+	@mkdir -p $(UNIT_COVERAGE_DIR)
+	rm -f $(FILTER_BUILD_DIR)/verilator_dump.txt $(UNIT_COVERAGE_DIR)/filter.dat
+	$(UNIT_VERILATOR) $(UNIT_VERILATOR_FLAGS) $(FILTER_VERILATOR_FLAGS) \
 		--top-module tb_skr_filter_bank --Mdir $(FILTER_BUILD_DIR)/verilator \
 		$(FILTER_PKG) $(foreach list,$(FILTER_LISTS),-F $(list)) $(FILTER_TB) \
 		> $(FILTER_BUILD_DIR)/verilator_build.log 2>&1 || (tail -20 $(FILTER_BUILD_DIR)/verilator_build.log; exit 1)
 	$(FILTER_BUILD_DIR)/verilator/Vtb_skr_filter_bank +verilator+seed+$(FILTER_SEED) $(FILTER_PLUSARGS) \
-		+dump=$(FILTER_BUILD_DIR)/verilator_dump.txt > $(FILTER_BUILD_DIR)/verilator.log 2>&1 || (tail -20 $(FILTER_BUILD_DIR)/verilator.log; exit 1)
+		+dump=$(FILTER_BUILD_DIR)/verilator_dump.txt $(call unit_coverage_file,filter) \
+		> $(FILTER_BUILD_DIR)/verilator.log 2>&1 || (tail -20 $(FILTER_BUILD_DIR)/verilator.log; exit 1)
 	@grep -q "^DONE tb_skr_filter_bank" $(FILTER_BUILD_DIR)/verilator.log || (tail -20 $(FILTER_BUILD_DIR)/verilator.log; exit 1)
 	$(FILTER_PY) $(FILTER_UNIT_DIR)/filter_cases.py check --need-model --out $(FILTER_BUILD_DIR) --dump $(FILTER_BUILD_DIR)/verilator_dump.txt
 	@echo "test-filter-verilator: passed"

@@ -1,16 +1,14 @@
 # KEYPOINT SELECTOR UNIT TEST
 # From the repository root: make -f dv/unit/select/select.mk test-select
 
-ifndef sim_run
-include tools/sim.mk
+ifndef UNIT_BUILD
+include dv/unit/common/unit.mk
 endif
 
 SELECT_UNIT_DIR := dv/unit/select
 SELECT_BUILD_DIR ?= $(or $(BUILD),build)/unit/select
 SELECT_SEED ?= 1
 SELECT_LIST := $(SELECT_UNIT_DIR)/tb_skr_select.f
-SELECT_VERILATOR ?= verilator
-SELECT_VERILATOR_COVERAGE ?= verilator_coverage
 SELECT_VERILATOR_DIR := $(SELECT_BUILD_DIR)/verilator
 SELECT_RTL := rtl/pkg/skr_pkg.sv $(wildcard rtl/common/*.sv rtl/select/*.sv rtl/select/select.f)
 SELECT_TB := $(wildcard $(SELECT_UNIT_DIR)/*.sv) $(SELECT_LIST)
@@ -20,6 +18,9 @@ SELECT_PLUSARGS = +SEED=$(SELECT_SEED)
 select_check = grep -q -E "^tb_skr_select: [1-9][0-9]* passed, 0 failed" $(1) \
   || { tail -30 $(1); echo "test-select $(2): FAILED, see $(1)"; exit 1; }; \
   grep -h -E "^tb_skr_select: " $(1) | sed 's/^/$(2): /'
+
+UNIT_COVERAGE += $(UNIT_COVERAGE_DIR)/select.dat
+UNIT_VERILATOR_TARGETS += test-select-verilator
 
 .PHONY: test-select test-select-sim test-select-verilator select-force
 
@@ -46,29 +47,23 @@ $(SELECT_BUILD_DIR)/sim/%.pass: select-force
 	@touch $@
 
 # VERILATOR
-# The run writes its line coverage to coverage.dat in its own folder.
 $(SELECT_VERILATOR_DIR)/obj/Vtb_skr_select: $(SELECT_RTL) $(SELECT_TB)
 	@mkdir -p $(@D)
 	@echo "building the Verilator model of tb_skr_select"
-	@$(SELECT_VERILATOR) --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	@$(UNIT_VERILATOR) $(UNIT_VERILATOR_FLAGS) \
 	  --top-module tb_skr_select --Mdir $(@D) -o Vtb_skr_select -F $(SELECT_LIST) \
 	  > $(SELECT_VERILATOR_DIR)/build.log 2>&1 \
 	  || { tail -30 $(SELECT_VERILATOR_DIR)/build.log; exit 1; }
 
 test-select-verilator: $(SELECT_VERILATOR_DIR)/obj/Vtb_skr_select
+	@mkdir -p $(UNIT_COVERAGE_DIR)
 	@start=$$(date +%s); status=0; \
-	rm -f $(SELECT_VERILATOR_DIR)/coverage.dat; \
+	rm -f $(UNIT_COVERAGE_DIR)/select.dat; \
 	$< +verilator+seed+$(SELECT_SEED) +verilator+rand+reset+2 \
-	  +verilator+coverage+file+$(SELECT_VERILATOR_DIR)/coverage.dat $(SELECT_PLUSARGS) \
+	  $(call unit_coverage_file,select) $(SELECT_PLUSARGS) \
 	  > $(SELECT_VERILATOR_DIR)/run.log 2>&1 || status=$$?; \
 	echo "test-select-verilator: exit $$status after $$(( $$(date +%s) - start ))s"; \
 	test $$status -eq 0 || { tail -30 $(SELECT_VERILATOR_DIR)/run.log; exit 1; }
 	@$(call select_check,$(SELECT_VERILATOR_DIR)/run.log,verilator)
-	@$(SELECT_VERILATOR_COVERAGE) --annotate $(SELECT_VERILATOR_DIR)/annotated --annotate-all --annotate-min 1 \
-	  $(SELECT_VERILATOR_DIR)/coverage.dat > $(SELECT_VERILATOR_DIR)/coverage.txt 2>&1 \
-	  || { tail -5 $(SELECT_VERILATOR_DIR)/coverage.txt; echo "test-select-verilator: coverage FAILED"; exit 1; }; \
-	for file in $(SELECT_VERILATOR_DIR)/annotated/skr_select*.sv; do \
-	  echo "line coverage $$(basename $$file): $$(grep -c '^%' $$file) lines with a point never reached"; \
-	done
 
 select-force:

@@ -1,8 +1,8 @@
 # FRAME SEQUENCER UNIT TEST
 # From the repository root: make -f dv/unit/seq/seq.mk test-seq
 
-ifndef sim_run
-include tools/sim.mk
+ifndef UNIT_BUILD
+include dv/unit/common/unit.mk
 endif
 
 SEQ_UNIT_DIR := dv/unit/seq
@@ -10,8 +10,6 @@ SEQ_BUILD_DIR ?= $(or $(BUILD),build)/unit/seq
 SEQ_SEEDS ?= 1 2 3
 SEQ_FRAMES ?= 2000
 SEQ_LIST := $(SEQ_UNIT_DIR)/tb_skr_seq.f
-SEQ_VERILATOR ?= verilator
-SEQ_VERILATOR_COVERAGE ?= verilator_coverage
 SEQ_VERILATOR_DIR := $(SEQ_BUILD_DIR)/verilator
 SEQ_RTL := rtl/pkg/skr_pkg.sv rtl/seq/skr_cfg_check.sv rtl/seq/skr_seq.sv
 seq_plusargs = +seed=$(1) +frames=$(SEQ_FRAMES)
@@ -28,6 +26,9 @@ check_plusargs = +seed=$(1) +episodes=$(CHECK_EPISODES)
 seq_check = grep -q -E "^$(3): [1-9][0-9]* passed, 0 failed" $(1) \
   || { tail -30 $(1); echo "test-seq $(2): FAILED, see $(1)"; exit 1; }; \
   grep -h -E "^$(3): " $(1) | sed "s/^/$(2): /"
+
+UNIT_COVERAGE += $(SEQ_SEEDS:%=$(UNIT_COVERAGE_DIR)/seq_seed%.dat) $(SEQ_SEEDS:%=$(UNIT_COVERAGE_DIR)/seq_check_seed%.dat)
+UNIT_VERILATOR_TARGETS += test-seq-verilator
 
 .PHONY: test-seq test-seq-sim test-seq-verilator seq-force
 
@@ -65,44 +66,39 @@ $(CHECK_BUILD_DIR)/sim/%.pass: seq-force
 	@touch $@
 
 # VERILATOR
-# Each seed writes its line coverage to a file of its own, merged afterwards.
 $(SEQ_VERILATOR_DIR)/obj/Vtb_skr_seq: $(SEQ_RTL) $(SEQ_UNIT_DIR)/tb_skr_seq.sv $(SEQ_LIST)
 	@mkdir -p $(@D)
 	@echo "building the Verilator model of tb_skr_seq"
-	@$(SEQ_VERILATOR) --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	@$(UNIT_VERILATOR) $(UNIT_VERILATOR_FLAGS) \
 	  --top-module tb_skr_seq --Mdir $(@D) -o Vtb_skr_seq -F $(SEQ_LIST) \
 	  > $(SEQ_VERILATOR_DIR)/build.log 2>&1 || { tail -30 $(SEQ_VERILATOR_DIR)/build.log; exit 1; }
 
 $(SEQ_VERILATOR_DIR)/check/Vtb_skr_cfg_check: $(CHECK_RTL) $(SEQ_UNIT_DIR)/tb_skr_cfg_check.sv $(CHECK_LIST)
 	@mkdir -p $(@D)
 	@echo "building the Verilator model of tb_skr_cfg_check"
-	@$(SEQ_VERILATOR) --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	@$(UNIT_VERILATOR) $(UNIT_VERILATOR_FLAGS) \
 	  --top-module tb_skr_cfg_check --Mdir $(@D) -o Vtb_skr_cfg_check -F $(CHECK_LIST) \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
 test-seq-verilator: $(SEQ_VERILATOR_DIR)/obj/Vtb_skr_seq $(SEQ_VERILATOR_DIR)/check/Vtb_skr_cfg_check
+	@mkdir -p $(UNIT_COVERAGE_DIR)
 	@for seed in $(SEQ_SEEDS); do \
 	  log=$(SEQ_VERILATOR_DIR)/seed$$seed.log; \
-	  start=$$(date +%s); status=0; \
+	  start=$$(date +%s); status=0; rm -f $(UNIT_COVERAGE_DIR)/seq_seed$$seed.dat; \
 	  $< +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    +verilator+coverage+file+$(SEQ_VERILATOR_DIR)/coverage$$seed.dat $(call seq_plusargs,$$seed) \
+	    $(call unit_coverage_file,seq_seed$$seed) $(call seq_plusargs,$$seed) \
 	    > $$log 2>&1 || status=$$?; \
 	  echo "test-seq-verilator seed $$seed: exit $$status after $$(( $$(date +%s) - start ))s"; \
 	  test $$status -eq 0 || { tail -30 $$log; exit 1; }; \
 	  $(call seq_check,$$log,verilator seed $$seed,tb_skr_seq); \
 	  log=$(SEQ_VERILATOR_DIR)/check_seed$$seed.log; \
-	  start=$$(date +%s); status=0; \
+	  start=$$(date +%s); status=0; rm -f $(UNIT_COVERAGE_DIR)/seq_check_seed$$seed.dat; \
 	  $(SEQ_VERILATOR_DIR)/check/Vtb_skr_cfg_check +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    +verilator+coverage+file+$(SEQ_VERILATOR_DIR)/coverage_check$$seed.dat $(call check_plusargs,$$seed) \
+	    $(call unit_coverage_file,seq_check_seed$$seed) $(call check_plusargs,$$seed) \
 	    > $$log 2>&1 || status=$$?; \
 	  echo "test-seq-verilator cfg_check seed $$seed: exit $$status after $$(( $$(date +%s) - start ))s"; \
 	  test $$status -eq 0 || { tail -30 $$log; exit 1; }; \
 	  $(call seq_check,$$log,verilator cfg_check seed $$seed,tb_skr_cfg_check); \
 	done
-	@$(SEQ_VERILATOR_COVERAGE) --annotate $(SEQ_VERILATOR_DIR)/annotated --annotate-all --annotate-min 1 \
-	  $(SEQ_VERILATOR_DIR)/coverage*.dat > $(SEQ_VERILATOR_DIR)/coverage.txt 2>&1; \
-	for file in $(addprefix $(SEQ_VERILATOR_DIR)/annotated/,skr_seq.sv skr_cfg_check.sv skr_cfg_ranges.sv); do \
-	  test -f $$file && echo "line coverage $$(basename $$file): $$(grep -c '^%' $$file) lines with a point never reached"; \
-	done; true
 
 seq-force:

@@ -1,8 +1,8 @@
 # WINDOW MEMORY UNIT TEST
 # From the repository root: make -f dv/unit/window/window.mk test-window
 
-ifndef sim_run
-include tools/sim.mk
+ifndef UNIT_BUILD
+include dv/unit/common/unit.mk
 endif
 
 WINDOW_UNIT_DIR := dv/unit/window
@@ -10,12 +10,6 @@ WINDOW_BUILD_DIR ?= $(or $(BUILD),build)/unit/window
 WINDOW_SEED ?= 1
 WINDOW_CASES ?= dv/tests/cases
 WINDOW_LIST := $(WINDOW_UNIT_DIR)/tb_skr_window.f
-WINDOW_MODEL_DIR := dv/model/c
-WINDOW_MODEL_SRCS := $(addprefix $(WINDOW_MODEL_DIR)/,skr_model.c skr_keypoint.c skr_mem.c)
-WINDOW_CC ?= gcc
-WINDOW_CFLAGS := -O2 -std=c11 -fPIC -I$(abspath $(WINDOW_MODEL_DIR))
-WINDOW_VERILATOR ?= verilator
-WINDOW_VERILATOR_COVERAGE ?= verilator_coverage
 WINDOW_VERILATOR_DIR := $(WINDOW_BUILD_DIR)/verilator
 WINDOW_RTL := rtl/pkg/skr_pkg.sv rtl/seq/skr_freeze.sv $(wildcard rtl/common/*.sv rtl/window/*.sv rtl/window/window.f)
 WINDOW_PLUSARGS = +SEED=$(WINDOW_SEED) +CASES=$(abspath $(WINDOW_CASES))
@@ -24,6 +18,9 @@ WINDOW_PLUSARGS = +SEED=$(WINDOW_SEED) +CASES=$(abspath $(WINDOW_CASES))
 window_check = grep -q -E "^tb_skr_window: [1-9][0-9]* passed, 0 failed" $(1) \
   || { tail -30 $(1); echo "test-window $(2): FAILED, see $(1)"; exit 1; }; \
   grep -h -E "^tb_skr_window: " $(1) | sed 's/^/$(2): /'
+
+UNIT_COVERAGE += $(UNIT_COVERAGE_DIR)/window.dat
+UNIT_VERILATOR_TARGETS += test-window-verilator
 
 .PHONY: test-window test-window-sim test-window-verilator window-force
 
@@ -38,11 +35,11 @@ window_sim_flags.random_start = $(call sim_random_start,$(WINDOW_SEED),skr_windo
 
 test-window-sim: $(WINDOW_SIM_RUNS:%=$(WINDOW_BUILD_DIR)/sim/%.pass)
 
-$(WINDOW_BUILD_DIR)/sim/%.pass: window-force
+$(WINDOW_BUILD_DIR)/sim/%.pass: $(MODEL_LIB) window-force
 	@mkdir -p $(@D)
 	@rm -f $@
 	@start=$$(date +%s); status=0; \
-	$(call sim_run,$(WINDOW_LIST),$(window_sim_flags.$*) $(WINDOW_MODEL_SRCS),tb_skr_window,$(WINDOW_SEED),$(WINDOW_PLUSARGS),$(WINDOW_BUILD_DIR)/sim/$*.log) \
+	$(call sim_run,$(WINDOW_LIST),$(window_sim_flags.$*) $(MODEL_SIM_LIB),tb_skr_window,$(WINDOW_SEED),$(WINDOW_PLUSARGS),$(WINDOW_BUILD_DIR)/sim/$*.log) \
 	  || status=$$?; \
 	echo "test-window-sim $*: exit $$status after $$(( $$(date +%s) - start ))s"; \
 	test $$status -eq 0 || { tail -30 $(WINDOW_BUILD_DIR)/sim/$*.log; exit 1; }
@@ -50,34 +47,24 @@ $(WINDOW_BUILD_DIR)/sim/%.pass: window-force
 	@touch $@
 
 # VERILATOR
-# The run writes its line coverage to coverage.dat in its own folder.
-$(WINDOW_VERILATOR_DIR)/libwindow_model.a: $(WINDOW_MODEL_SRCS) $(wildcard $(WINDOW_MODEL_DIR)/*.h)
-	@mkdir -p $(@D)/model
-	@cd $(@D)/model && $(WINDOW_CC) $(WINDOW_CFLAGS) -c $(abspath $(WINDOW_MODEL_SRCS))
-	@rm -f $@ && ar rcs $@ $(@D)/model/*.o
-
-$(WINDOW_VERILATOR_DIR)/obj/Vtb_skr_window: $(WINDOW_VERILATOR_DIR)/libwindow_model.a $(WINDOW_RTL) \
+$(WINDOW_VERILATOR_DIR)/obj/Vtb_skr_window: $(MODEL_ARCHIVE) $(WINDOW_RTL) \
     $(WINDOW_UNIT_DIR)/tb_skr_window.sv $(WINDOW_LIST)
 	@mkdir -p $(@D)
 	@echo "building the Verilator model of tb_skr_window"
-	@$(WINDOW_VERILATOR) --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	@$(UNIT_VERILATOR) $(UNIT_VERILATOR_FLAGS) \
 	  --top-module tb_skr_window --Mdir $(@D) -o Vtb_skr_window -F $(WINDOW_LIST) \
-	  $(abspath $(WINDOW_VERILATOR_DIR)/libwindow_model.a) > $(WINDOW_VERILATOR_DIR)/build.log 2>&1 \
+	  $(MODEL_ARCHIVE) > $(WINDOW_VERILATOR_DIR)/build.log 2>&1 \
 	  || { tail -30 $(WINDOW_VERILATOR_DIR)/build.log; exit 1; }
 
 test-window-verilator: $(WINDOW_VERILATOR_DIR)/obj/Vtb_skr_window
+	@mkdir -p $(UNIT_COVERAGE_DIR)
 	@start=$$(date +%s); status=0; \
-	rm -f $(WINDOW_VERILATOR_DIR)/coverage.dat; \
+	rm -f $(UNIT_COVERAGE_DIR)/window.dat; \
 	$< +verilator+seed+$(WINDOW_SEED) +verilator+rand+reset+2 \
-	  +verilator+coverage+file+$(WINDOW_VERILATOR_DIR)/coverage.dat $(WINDOW_PLUSARGS) \
+	  $(call unit_coverage_file,window) $(WINDOW_PLUSARGS) \
 	  > $(WINDOW_VERILATOR_DIR)/run.log 2>&1 || status=$$?; \
 	echo "test-window-verilator: exit $$status after $$(( $$(date +%s) - start ))s"; \
 	test $$status -eq 0 || { tail -30 $(WINDOW_VERILATOR_DIR)/run.log; exit 1; }
 	@$(call window_check,$(WINDOW_VERILATOR_DIR)/run.log,verilator)
-	@$(WINDOW_VERILATOR_COVERAGE) --annotate $(WINDOW_VERILATOR_DIR)/annotated --annotate-all --annotate-min 1 \
-	  $(WINDOW_VERILATOR_DIR)/coverage.dat > $(WINDOW_VERILATOR_DIR)/coverage.txt 2>&1; \
-	for file in $(WINDOW_VERILATOR_DIR)/annotated/skr_window*.sv; do \
-	  echo "line coverage $$(basename $$file): $$(grep -c '^%' $$file) lines with a point never reached"; \
-	done
 
 window-force:
