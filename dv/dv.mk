@@ -3,10 +3,7 @@ TOP_BUILD ?= $(BUILD)/top
 TOP_CASES ?= $(ROOT)/dv/tests/cases
 TOP_SEED ?= 1
 TOP_LISTS := $(ROOT)/rtl/skr_sift.f $(ROOT)/rtl/macros/macros.f $(ROOT)/dv/tb/tb.f
-TOP_C := $(abspath $(MODEL_SRCS))
 TOP_VERILATOR ?= verilator
-TOP_VERILATOR_COVERAGE ?= verilator_coverage
-TOP_CFLAGS := -O2 -std=c11 -fPIC -I$(ROOT)/dv/model/c
 
 # The same scene at every legal stripe width, each against the model's order for that width.
 TOP_WIDTHS := 64 128 192 256 320 384 448 512
@@ -129,10 +126,14 @@ top_sim_flags = $(call sim_timescale,1ns/1ps) \
   $(if $(filter $(1),$(TOP_FOUR_STATE)),,$(call sim_random_start,$(TOP_SEED),skr_sift)) \
   $(foreach param,$(TOP_PARAMS.$(1)),$(call sim_param,$(word 1,$(subst =, ,$(param))),$(word 2,$(subst =, ,$(param)))))
 
-# A run passes when it exits 0 and its log holds its own pass line.
+# A run passes when it exits 0 and its log holds its own pass line. A failed
+# run ends the make at once when TOP_FAIL_FAST is set, as a mutant needs only
+# one failure to be killed.
+TOP_FAIL_FAST ?=
 top_result = if [ $$status -eq 0 ] && grep -q "^TEST PASSED: " $(2); then \
     echo "PASS $(1) $$(( $$(date +%s) - start ))s" > $(3); \
-  else echo "FAIL $(1) $$(( $$(date +%s) - start ))s, see $(2)" > $(3); fi; cat $(3)
+  else echo "FAIL $(1) $$(( $$(date +%s) - start ))s, see $(2)" > $(3); fi; cat $(3) \
+  $(if $(TOP_FAIL_FAST),; grep -q '^PASS' $(3))
 
 top_summary = passed=$$(cat $(1) | grep -c '^PASS'); failed=$$(cat $(1) | grep -c -v '^PASS'); \
   echo "$(2): $$passed passed, $$failed failed"; test $$failed -eq 0 && test $$passed -gt 0
@@ -143,11 +144,17 @@ top_summary = passed=$$(cat $(1) | grep -c '^PASS'); failed=$$(cat $(1) | grep -
 test-top: $(TOP_TESTS:%=$(TOP_BUILD)/sim/%.result)
 	@$(call top_summary,$^,test-top)
 
-$(TOP_BUILD)/sim/%.result: top-force
+$(TOP_BUILD)/sim/%.result: $(MODEL_LIB) top-force
 	@mkdir -p $(@D)
 	@start=$$(date +%s); status=0; \
-	$(call sim_run,$(TOP_LISTS),$(call top_sim_flags,$*) $(TOP_C),tb_skr_sift,$(TOP_SEED),$(call top_plusargs,$*),$(TOP_BUILD)/sim/$*.log) || status=$$?; \
+	$(call sim_run,$(TOP_LISTS),$(call top_sim_flags,$*) $(MODEL_SIM_LIB),tb_skr_sift,$(TOP_SEED),$(call top_plusargs,$*),$(TOP_BUILD)/sim/$*.log) || status=$$?; \
 	$(call top_result,$*,$(TOP_BUILD)/sim/$*.log,$@)
+
+# A single test can be named by its path below the work tree.
+ifneq ($(patsubst $(ROOT)/%,%,$(TOP_BUILD)),$(TOP_BUILD))
+$(patsubst $(ROOT)/%,%,$(TOP_BUILD))/sim/%.result: $(TOP_BUILD)/sim/%.result ;
+$(patsubst $(ROOT)/%,%,$(TOP_BUILD))/verilator/%.result: $(TOP_BUILD)/verilator/%.result ;
+endif
 
 perf-front: $(TOP_BUILD)/sim/perf.result
 	@grep "^perf-front" $(TOP_BUILD)/sim/perf.log
@@ -175,58 +182,58 @@ accuracy-rtl: $(ACCURACY_RTL_SCENES:%=$(ACCURACY_RTL_DIR)/%.result)
 accuracy_plusargs = +CASES=$(TOP_CASES) +SEED=$(TOP_SEED) +FULL_RECORDS +TEST=dump +SCENE=$(1) \
   +SETTINGS=standard +STRIPE=256 +DUMP=$(ACCURACY_RTL_DIR)/$(1).hex
 
-$(ACCURACY_RTL_DIR)/%.result: top-force
+$(ACCURACY_RTL_DIR)/%.result: $(MODEL_LIB) top-force
 	@mkdir -p $(@D)
 	@start=$$(date +%s); status=0; rm -f $(@D)/$*.hex; \
-	$(call sim_run,$(TOP_LISTS),$(call top_sim_flags,dump) $(TOP_C),tb_skr_sift,$(TOP_SEED),$(call accuracy_plusargs,$*),$(@D)/$*.log) || status=$$?; \
+	$(call sim_run,$(TOP_LISTS),$(call top_sim_flags,dump) $(MODEL_SIM_LIB),tb_skr_sift,$(TOP_SEED),$(call accuracy_plusargs,$*),$(@D)/$*.log) || status=$$?; \
 	$(call top_result,$*,$(@D)/$*.log,$@)
 
 # VERILATOR
-TOP_VERILATOR_DIR := $(TOP_BUILD)/verilator
-TOP_VERILATOR_BIN := $(TOP_VERILATOR_DIR)/Vtb_skr_sift
-
 # One build of default parameters runs every test that needs no other. Each
 # other set of parameters gets a build of its own, in a folder named after
-# it (verilator-BUDGET_EN0).
+# it (verilator-BUDGET_EN0). The builds carry the cover points of the test
+# plan, bound into the RTL. Verilator's default -Os runs these tests at half
+# the speed of -O1, and -O2 builds far longer than -O1 to gain a seventh, so
+# the units' -O1 serves here too.
+TOP_VERILATOR_DIR := $(TOP_BUILD)/verilator
+TOP_VERILATOR_BIN := $(TOP_VERILATOR_DIR)/Vtb_skr_sift
+TOP_VERILATOR_OPT ?= $(UNIT_VERILATOR_OPT)
 TOP_VERILATOR_TESTS := $(foreach test,$(TOP_TESTS),$(if $(TOP_PARAMS.$(test)),,$(test)))
 TOP_PARAM_TESTS := $(foreach test,$(TOP_TESTS),$(if $(TOP_PARAMS.$(test)),$(test)))
 top_space := $() $()
 top_param_dir = $(TOP_VERILATOR_DIR)-$(subst $(top_space),-,$(subst =,,$(strip $(TOP_PARAMS.$(1)))))
 TOP_VERILATOR_RESULTS := $(TOP_VERILATOR_TESTS:%=$(TOP_VERILATOR_DIR)/%.result) \
   $(foreach test,$(TOP_PARAM_TESTS),$(call top_param_dir,$(test))/$(test).result)
+TOP_COVERAGE := $(TOP_VERILATOR_RESULTS:%.result=%.dat)
 
 test-top-verilator: $(TOP_VERILATOR_RESULTS)
-	@$(TOP_VERILATOR_COVERAGE) -write $(TOP_VERILATOR_DIR)/coverage.dat \
-	  $(wildcard $(TOP_VERILATOR_RESULTS:%.result=%.dat)) > /dev/null
 	@$(call top_summary,$^,test-top-verilator)
 
-$(TOP_VERILATOR_DIR)/libskr_dpi.a: $(TOP_C) $(ROOT)/dv/model/c/skr_model.h
-	@mkdir -p $(@D)/dpi
-	cd $(@D)/dpi && $(MODEL_CC) $(TOP_CFLAGS) -c $(TOP_C)
-	rm -f $@ && ar rcs $@ $(@D)/dpi/*.o
-
 # $(call top_verilator_build,DIR,PARAMS)
-top_verilator_build = $(TOP_VERILATOR) --cc --exe --build -j 4 -F $(ROOT)/dv/verilator/verilator.f \
-  $(foreach param,$(2),-G$(param)) --Mdir $(1)/obj --top-module tb_skr_sift -o $(1)/Vtb_skr_sift \
-  $(foreach list,$(TOP_LISTS),-F $(list)) $(ROOT)/dv/verilator/main.cpp \
-  $(TOP_VERILATOR_DIR)/libskr_dpi.a > $(1)/build.log 2>&1 || (tail -30 $(1)/build.log; exit 1)
+top_verilator_build = $(TOP_VERILATOR) --cc --exe --build -j 2 -F $(ROOT)/dv/verilator/verilator.f \
+  -MAKEFLAGS "$(TOP_VERILATOR_OPT) $(UNIT_OBJCACHE)" $(foreach param,$(2),-G$(param)) --Mdir $(1)/obj \
+  --top-module tb_skr_sift -o $(1)/Vtb_skr_sift $(foreach list,$(TOP_LISTS),-F $(list)) \
+  -F $(ROOT)/dv/coverage/coverage.f $(ROOT)/dv/verilator/main.cpp $(MODEL_ARCHIVE) \
+  > $(1)/build.log 2>&1 || (tail -30 $(1)/build.log; exit 1)
 
 # $(call top_verilator_run,DIR,TEST)
-top_verilator_run = start=$$(date +%s); status=0; \
+top_verilator_run = start=$$(date +%s); status=0; rm -f $(1)/$(2).dat; \
   $(1)/Vtb_skr_sift +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 \
     +COVERAGE_FILE=$(1)/$(2).dat $(call top_plusargs,$(2)) > $(1)/$(2).log 2>&1 || status=$$?; \
   $(call top_result,$(2),$(1)/$(2).log,$(1)/$(2).result)
 
-$(TOP_VERILATOR_BIN): $(TOP_VERILATOR_DIR)/libskr_dpi.a $(ROOT)/dv/verilator/main.cpp \
-    $(ROOT)/dv/verilator/verilator.f top-force
+TOP_VERILATOR_DEPS := $(MODEL_ARCHIVE) $(ROOT)/dv/verilator/main.cpp $(ROOT)/dv/verilator/verilator.f \
+  $(ROOT)/dv/coverage/coverage.f
+
+$(TOP_VERILATOR_BIN): $(TOP_VERILATOR_DEPS) top-force
+	@mkdir -p $(@D)
 	$(call top_verilator_build,$(TOP_VERILATOR_DIR),)
 
 $(TOP_VERILATOR_DIR)/%.result: $(TOP_VERILATOR_BIN) top-force
 	@$(call top_verilator_run,$(TOP_VERILATOR_DIR),$*)
 
 define top_param_rules
-$(1)/Vtb_skr_sift: $(TOP_VERILATOR_DIR)/libskr_dpi.a $(ROOT)/dv/verilator/main.cpp \
-    $(ROOT)/dv/verilator/verilator.f top-force
+$(1)/Vtb_skr_sift: $(TOP_VERILATOR_DEPS) top-force
 	@mkdir -p $(1)
 	$$(call top_verilator_build,$(1),$(2))
 
