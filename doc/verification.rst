@@ -223,3 +223,30 @@ Cover points
 - The fetcher underrunning (a bubble in the stream) and the freeze held for
   several clocks.
 - ``DRAIN_WAIT`` set, a held start, a start overrun.
+
+Coverage
+--------
+
+``make coverage`` merges the coverage files of every Verilator run that
+``make test`` makes, top-level and unit, and fails when lines or branches of
+the RTL in ``rtl/`` fall below 90% or a cover point was never hit. A point
+counts as reached when any instance reached it in any run.
+
+- A line is a source line that Verilator gives to a statement block or to an
+  arm of a branch.
+- A branch is an arm of an ``if`` (the implicit ``else`` included), a
+  ``case`` item or an arm of a ``?:`` that Verilator instruments.
+- The cover points above are ``cover property`` statements in
+  ``dv/coverage``, bound into the sequencer, the ring writer, the capture
+  control, the fetcher and the freeze of the top-level Verilator build. A
+  bubble is a clock without a pair after a pair that did not end its
+  stripe, while neither freeze nor stop holds the stream, and the freeze
+  counts as held from its fourth clock in a row.
+- An exclusion is a row of ``dv/coverage/exclusions.tsv`` with a file
+  pattern, a line range, the kind (``line``, ``branch`` or ``all``) and its
+  reason. A row that matches no point fails the target, so it must leave
+  the table.
+
+The target lists the figures per unit and in total, the cover point counts
+and the files with the most points never reached, and writes every such
+line and branch to ``build/coverage/uncovered.txt``.

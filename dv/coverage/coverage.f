@@ -1,0 +1,5 @@
+skr_cover_seq.sv
+skr_cover_ring.sv
+skr_cover_detect.sv
+skr_cover_fetch.sv
+skr_cover_freeze.sv
