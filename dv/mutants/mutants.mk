@@ -12,10 +12,16 @@ MUTANT_IDS ?=
 
 .PHONY: mutants mutants-draw
 
-mutants:
+# Made in one make with test, the mutants wait for it, and the tests that it
+# passed serve as their baseline instead of running again.
+MUTANT_AFTER_TEST := $(filter test,$(MAKECMDGOALS))
+MUTANT_PASSED = $(if $(MUTANT_AFTER_TEST),$(TEST_TARGETS) $(TEST_TARGETS:%=%-sim) $(TEST_TARGETS:%=%-verilator))
+
+mutants: $(MUTANT_AFTER_TEST)
 	python3 -B $(ROOT)/dv/mutants/run.py --root $(ROOT) --table $(MUTANT_TABLE) \
 	  --waivers $(MUTANT_WAIVERS) --build $(MUTANT_DIR) --timeout $(MUTANT_TIMEOUT) \
-	  --units "$(MUTANT_UNITS)" --ids "$(MUTANT_IDS)" $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
+	  --units "$(MUTANT_UNITS)" --ids "$(MUTANT_IDS)" --passed "$(MUTANT_PASSED)" \
+	  $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 # Draws only the rows that the table lacks, so an existing row never changes.
 mutants-draw:

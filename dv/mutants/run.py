@@ -115,7 +115,9 @@ def builds(copy, row, log):
 
 
 def run_test(copy, test, log, timeout, make, make_jobs):
-    command = [make, f"-j{make_jobs}", "-C", copy, f"ROOT={copy}", f"BUILD={copy}/build"] + shlex.split(test)
+    # One failed top-level test kills a mutant, so the rest of the list is not run.
+    command = [make, f"-j{make_jobs}", "-C", copy, f"ROOT={copy}", f"BUILD={copy}/build", "TOP_FAIL_FAST=1"]
+    command += shlex.split(test)
     with open(log, "w", encoding="utf-8") as handle:
         handle.write("$ " + " ".join(command) + "\n")
         handle.flush()
@@ -139,6 +141,8 @@ def main():
     parser.add_argument("--make", default=os.environ.get("MAKE", "make"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="rows run at once")
     parser.add_argument("--make-jobs", type=int, default=2, help="jobs of each row's own make")
+    parser.add_argument("--passed", default="",
+                        help="tests that have just passed on this tree, which need no baseline run")
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
@@ -166,9 +170,13 @@ def main():
               flush=True)
         return code == 0
 
-    tests = sorted({row["test"] for row in rows})
+    passed = set(args.passed.split())
+    tests = sorted({row["test"] for row in rows} - passed)
+    for test in sorted({row["test"] for row in rows} & passed):
+        print(f"baseline {test}: passed in this make", flush=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         baseline = dict(zip(tests, pool.map(run_baseline, tests)))
+    baseline.update({test: True for test in passed})
 
     # MUTANTS
     def run_row(row):
