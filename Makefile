@@ -5,10 +5,11 @@ BUILD ?= $(ROOT)/build
 export ROOT BUILD
 
 .DEFAULT_GOAL := help
-.PHONY: help lint test elab perf synth synth-unit mutants scenes check-scales accuracy clean
+.PHONY: help lint test elab perf synth synth-unit mutants coverage scenes check-scales accuracy clean
 
 help:
 	@echo "make lint elab test   checks run on every change"
+	@echo "make coverage         line, branch and cover point figures of the Verilator runs"
 	@echo "make perf             filter bank throughput on a 1024x256 pass"
 	@echo "make synth-unit       synthesis and timing of the filter bank and detector"
 	@echo "make mutants          one-line RTL faults against their tests"
@@ -19,6 +20,7 @@ include tools/flow.mk
 include dv/model/c/model.mk
 include dv/model/py/py.mk
 include dv/lint/lint.mk
+include dv/unit/common/unit.mk
 include dv/unit/fetch/fetch.mk
 include dv/unit/filter/filter.mk
 include dv/unit/detect/detect.mk
@@ -30,9 +32,14 @@ include dv/unit/seq/seq.mk
 include dv/unit/window/window.mk
 include dv/unit/select/select.mk
 include dv/dv.mk
+include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 
-test: test-fetch test-filter test-detect test-arith test-recip test-refine test-orient test-desc test-seq test-window test-select test-top test-top-verilator
+# TESTS
+TEST_TARGETS := test-fetch test-filter test-detect test-arith test-recip test-refine test-orient test-desc \
+  test-seq test-window test-select test-top test-top-verilator
+
+test: $(TEST_TARGETS)
 
 perf: perf-front
 
