@@ -36,8 +36,10 @@ include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 
 # TESTS
-TEST_TARGETS := test-fetch test-filter test-detect test-arith test-recip test-refine test-orient test-desc \
-  test-seq test-window test-select test-top test-top-verilator
+# Each unit target runs its testbench in the simulator (UNIT-sim) and in Verilator (UNIT-verilator).
+UNIT_TEST_TARGETS := test-fetch test-filter test-detect test-arith test-recip test-refine test-orient \
+  test-desc test-seq test-window test-select
+TEST_TARGETS := $(UNIT_TEST_TARGETS) test-top test-top-verilator
 
 test: $(TEST_TARGETS)
 

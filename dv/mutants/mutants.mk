@@ -15,7 +15,8 @@ MUTANT_IDS ?=
 # Made in one make with test, the mutants wait for it, and the tests that it
 # passed serve as their baseline instead of running again.
 MUTANT_AFTER_TEST := $(filter test,$(MAKECMDGOALS))
-MUTANT_PASSED = $(if $(MUTANT_AFTER_TEST),$(TEST_TARGETS) $(TEST_TARGETS:%=%-sim) $(TEST_TARGETS:%=%-verilator))
+MUTANT_PASSED = $(if $(MUTANT_AFTER_TEST),$(TEST_TARGETS) $(UNIT_TEST_TARGETS:%=%-sim) \
+  $(UNIT_TEST_TARGETS:%=%-verilator))
 
 mutants: $(MUTANT_AFTER_TEST)
 	python3 -B $(ROOT)/dv/mutants/run.py --root $(ROOT) --table $(MUTANT_TABLE) \
