@@ -1,4 +1,4 @@
-// Ring writer: issue rule, record bursts and the visible write index.
+// Ring writer: slot rule at the pick, record bursts and the visible write index.
 module skr_ring_writer
   import skr_pkg::*;
 #(
@@ -7,41 +7,43 @@ module skr_ring_writer
     localparam int unsigned INDEX_W    = 16,
     localparam int unsigned DROP_W     = 32
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_rec_valid,
-    output logic                     o_rec_ready,
-    // The build without the descriptor sends the header alone.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  record_t                  i_rec,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  addr_t                    i_ring_base,
-    input  logic    [   INDEX_W-1:0] i_ring_size,
-    input  logic                     i_ring_clear,
-    input  logic    [   INDEX_W-1:0] i_rd_index,
-    input  logic                     i_stop,
-    input  logic                     i_stop_rewind,
-    output logic    [   INDEX_W-1:0] o_wr_index,
-    output logic    [   INDEX_W-1:0] o_issued_index,
-    output logic                     o_idle,
-    output logic                     o_job,
-    output logic                     o_visible,
-    output logic                     o_drop_full,
-    output logic                     o_wr_error,
-    output logic    [    DROP_W-1:0] o_drop_error_count,
-    output logic                     o_drop_error_valid,
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    // slots, taken by the merge when it picks a record
+    input  logic                   i_slot_req,
+    output logic                   o_slot_grant,
+    // records of the taken slots, in slot order, from the copy buffer
+    input  logic                   i_rec_valid,
+    output logic                   o_rec_take,
+    input  logic                   i_beat_valid,
+    output logic                   o_beat_ready,
+    input  logic  [AXI_DATA_W-1:0] i_beat_data,
+    input  addr_t                  i_ring_base,
+    input  logic  [   INDEX_W-1:0] i_ring_size,
+    input  logic                   i_ring_clear,
+    input  logic  [   INDEX_W-1:0] i_rd_index,
+    input  logic                   i_stop,
+    input  logic                   i_stop_rewind,
+    output logic  [   INDEX_W-1:0] o_wr_index,
+    output logic  [   INDEX_W-1:0] o_issued_index,
+    output logic                   o_idle,
+    output logic                   o_visible,
+    output logic                   o_drop_full,
+    output logic                   o_wr_error,
+    output logic  [    DROP_W-1:0] o_drop_error_count,
+    output logic                   o_drop_error_valid,
     // bursts to the write arbiter
-    output logic                     o_aw_valid,
-    input  logic                     i_aw_ready,
-    output addr_t                    o_aw_addr,
-    output logic    [ AXI_LEN_W-1:0] o_aw_len,
-    output logic                     o_w_valid,
-    input  logic                     i_w_ready,
-    output logic    [AXI_DATA_W-1:0] o_w_data,
-    output logic    [AXI_STRB_W-1:0] o_w_strb,
-    output logic                     o_w_last,
-    input  logic                     i_b_valid,
-    input  logic                     i_b_error
+    output logic                   o_aw_valid,
+    input  logic                   i_aw_ready,
+    output addr_t                  o_aw_addr,
+    output logic  [ AXI_LEN_W-1:0] o_aw_len,
+    output logic                   o_w_valid,
+    input  logic                   i_w_ready,
+    output logic  [AXI_DATA_W-1:0] o_w_data,
+    output logic  [AXI_STRB_W-1:0] o_w_strb,
+    output logic                   o_w_last,
+    input  logic                   i_b_valid,
+    input  logic                   i_b_error
 );
 
   localparam int unsigned RING_BEATS = DESC_EN ? REC_BEATS : HDR_BYTES / BEAT_BYTES;
@@ -50,166 +52,171 @@ module skr_ring_writer
   localparam int unsigned BEAT_CNT_W = $clog2(RING_BEATS + 1);
   localparam int unsigned PAGE_BEATS = AXI_BOUNDARY / BEAT_BYTES;
   localparam int unsigned RESP_CNT_W = $clog2(MAX_BURSTS + 1);
-  localparam int unsigned STOP_DROP_W = 16;  // the front runs dry long before this
+  localparam int unsigned PLAN_DEPTH = 2;
+  localparam int unsigned ADDR_CLOCKS = 2;  // offset to a settled address and split
 
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [REC_OFFSET_W-1:0] rec_offset_t;
   typedef logic [BEAT_CNT_W-1:0] beat_cnt_t;
 
-  // ISSUE RULE
-  logic                          accept;
-  logic                          issue;
-  logic                          full;
-  index_t                        issued_r;
-  index_t                        issued_next;
-  rec_offset_t                   issued_offset_r;
-  index_t                        visible_r;
-  rec_offset_t                   visible_offset_r;
-  logic                          holding_r;  // a record is being written
-  logic        [ RESP_CNT_W-1:0] resp_count;
-  logic                          resp_room;
-  logic                          job_r;
-  logic                          drop_full_r;
-  logic        [STOP_DROP_W-1:0] stop_drops_r;  // records taken during the stop
+  // Beats of one record on W, and where its first burst ends.
+  typedef struct packed {
+    beat_cnt_t first_beats;
+    logic      two_bursts;
+  } plan_t;
+
+  function automatic index_t index_after(input index_t index, input index_t size);
+    return (index + index_t'(1) == size) ? '0 : index + index_t'(1);
+  endfunction
+
+  // SLOT RULE
+  index_t issued_r;
+  index_t issued_next;
+  index_t visible_r;
+  logic   full;
+  logic   issue;
+  logic   drop_full_r;
+
+  assign issued_next  = index_after(issued_r, i_ring_size);
+  assign full         = (issued_next == i_rd_index);
+  assign o_slot_grant = !full && !i_stop;
+  assign issue        = i_slot_req && o_slot_grant;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) drop_full_r <= 1'b0;
+    else drop_full_r <= i_slot_req && !i_stop && full;
+  end
+
+  assign o_drop_full = drop_full_r;
+
+  // NEXT RECORD ADDRESS
+  // The address of the oldest slot not yet written is kept ready, so taking a record
+  // puts its first burst on AW in the next clock, and a stop can never find a taken
+  // record without it.
+  index_t                                  write_index_r;
+  rec_offset_t                             write_offset_r;
+  index_t                                  write_next;
+  rec_offset_t                             write_offset_next;
+  logic        [           REC_OFFSET_W:0] low_r;
+  addr_t                                   rec_addr_r;
+  beat_cnt_t                               first_beats;
+  beat_cnt_t                               first_beats_r;
+  logic        [                      8:0] to_boundary;
+  logic        [$clog2(ADDR_CLOCKS+1)-1:0] addr_age_r;
+  logic                                    addr_ready;
+
+  assign write_next = index_after(write_index_r, i_ring_size);
+  assign write_offset_next = (write_next == '0) ? '0 :
+      write_offset_r + rec_offset_t'(RING_REC_BYTES);
+  assign to_boundary = 9'(PAGE_BEATS) - {1'b0, low_r[11:4]};
+  assign first_beats = (to_boundary < 9'(RING_BEATS)) ? BEAT_CNT_W'(to_boundary) :
+      BEAT_CNT_W'(RING_BEATS);
+  assign addr_ready = (32'(addr_age_r) == ADDR_CLOCKS);
+
+  always_ff @(posedge i_clk) begin
+    low_r <= {1'b0, i_ring_base[REC_OFFSET_W-1:0]} + {1'b0, write_offset_r};
+    rec_addr_r <= {
+      i_ring_base[AXI_ADDR_W-1:REC_OFFSET_W] + (AXI_ADDR_W - REC_OFFSET_W)'(low_r[REC_OFFSET_W]),
+      low_r[REC_OFFSET_W-1:0]
+    };
+    first_beats_r <= first_beats;
+  end
+
+  // RECORD BURSTS
+  logic                    take;
+  logic                    aw_valid_r;
+  logic                    aw_second_r;  // the burst on AW is the second one
+  logic                    two_bursts_r;
+  addr_t                   aw_addr_r;
+  logic  [  AXI_LEN_W-1:0] aw_len_r;
+  logic  [AXI_ADDR_W-1:12] next_page_r;
+  logic  [  AXI_LEN_W-1:0] second_len_r;
+  logic                    aw_taken;
+  logic                    plan_full;
+  logic  [ RESP_CNT_W-1:0] resp_count;
+  logic                    resp_room;
 
   // Two response slots are kept free because a record may take two bursts.
   assign resp_room = (resp_count <= RESP_CNT_W'(MAX_BURSTS - 2));
-  assign o_rec_ready = !holding_r && resp_room;
-  assign accept = i_rec_valid && o_rec_ready;
-  assign issued_next = (issued_r + index_t'(1) == i_ring_size) ? '0 : issued_r + index_t'(1);
-  assign full = (issued_next == i_rd_index);
-  assign issue = accept && !i_stop && !full;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      job_r       <= 1'b0;
-      drop_full_r <= 1'b0;
-    end else begin
-      job_r       <= accept;
-      drop_full_r <= accept && !i_stop && full;
-    end
-  end
-
-  assign o_job       = job_r;
-  assign o_drop_full = drop_full_r;
-
-  // RECORD DATA
-  logic      [RING_BEATS*AXI_DATA_W-1:0] data_r;
-  beat_cnt_t                             w_left_r;
-  beat_cnt_t                             w_index_r;
-  logic                                  w_beat;
-
-  assign w_beat = o_w_valid && i_w_ready;
-
-  // The record shifts down one beat at a time.
-  if (RING_BEATS > 1) begin : g_shift
-    always_ff @(posedge i_clk) begin
-      if (issue) data_r <= i_rec[RING_BEATS*AXI_DATA_W-1:0];
-      else if (w_beat) data_r <= {AXI_DATA_W'(0), data_r[RING_BEATS*AXI_DATA_W-1:AXI_DATA_W]};
-    end
-  end else begin : g_hold
-    always_ff @(posedge i_clk) begin
-      if (issue) data_r <= i_rec[AXI_DATA_W-1:0];
-    end
-  end
-
-  // ADDRESS AND SPLIT
-  logic                          addr_pending_r;  // record address being formed
-  logic                          split_pending_r;  // burst lengths being formed
-  rec_offset_t                   rec_offset_r;
-  logic        [AXI_ADDR_W-1:12] rec_page_r;
-  addr_t                         rec_addr;
-  logic        [ REC_OFFSET_W:0] rec_low_r;
-  logic        [            8:0] to_boundary;
-  beat_cnt_t                     first_beats;
-  beat_cnt_t                     first_beats_r;
-  logic                          two_bursts_r;
-  logic                          aw_valid_r;
-  logic                          aw_second_r;  // the burst on AW is the second one
-  addr_t                         aw_addr_r;
-  logic        [  AXI_LEN_W-1:0] aw_len_r;
-  logic                          aw_taken;
-  logic                          start_bursts;
-  logic                          abandon;
-
-  // The record address is summed over two clocks, split at the offset width, so the
-  // split decision reads only the low sum.
-  assign rec_addr = {
-    i_ring_base[AXI_ADDR_W-1:REC_OFFSET_W] + (AXI_ADDR_W - REC_OFFSET_W)'(rec_low_r[REC_OFFSET_W]),
-    rec_low_r[REC_OFFSET_W-1:0]
-  };
-  assign to_boundary = 9'(PAGE_BEATS) - {1'b0, rec_low_r[11:4]};
-  assign first_beats = (to_boundary < 9'(RING_BEATS)) ? BEAT_CNT_W'(to_boundary) :
-      BEAT_CNT_W'(RING_BEATS);
+  assign take = i_rec_valid && !i_stop && addr_ready && !aw_valid_r && !plan_full && resp_room;
+  assign o_rec_take = take;
   assign aw_taken = aw_valid_r && i_aw_ready;
 
-  // A record whose first burst is not yet out when the stop arrives is never sent.
-  assign start_bursts = split_pending_r && !i_stop;
-  assign abandon = split_pending_r && i_stop;
-
-  always_ff @(posedge i_clk) begin
-    if (issue) rec_offset_r <= issued_offset_r;
-    if (addr_pending_r) rec_low_r <= {1'b0, i_ring_base[REC_OFFSET_W-1:0]} + {1'b0, rec_offset_r};
-    if (split_pending_r) rec_page_r <= rec_addr[AXI_ADDR_W-1:12];
-    if (split_pending_r) begin
-      first_beats_r <= first_beats;
-      two_bursts_r  <= (first_beats != BEAT_CNT_W'(RING_BEATS));
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      holding_r       <= 1'b0;
-      addr_pending_r  <= 1'b0;
-      split_pending_r <= 1'b0;
-      aw_valid_r      <= 1'b0;
-      aw_second_r     <= 1'b0;
-      w_left_r        <= '0;
-    end else begin
-      addr_pending_r  <= issue;
-      split_pending_r <= addr_pending_r;
-      if (issue) holding_r <= 1'b1;
-      else if (abandon) holding_r <= 1'b0;
-      else if (holding_r && !addr_pending_r && !split_pending_r && !aw_valid_r && (w_left_r == '0))
-        holding_r <= 1'b0;
-
-      if (start_bursts) begin
-        aw_valid_r  <= 1'b1;
-        aw_second_r <= 1'b0;
-        w_left_r    <= BEAT_CNT_W'(RING_BEATS);
-      end else begin
-        if (aw_taken) begin
-          aw_valid_r  <= two_bursts_r && !aw_second_r;
-          aw_second_r <= 1'b1;
-        end
-        if (w_beat) w_left_r <= w_left_r - 1'b1;
-      end
+      aw_valid_r  <= 1'b0;
+      aw_second_r <= 1'b0;
+    end else if (take) begin
+      aw_valid_r  <= 1'b1;
+      aw_second_r <= 1'b0;
+    end else if (aw_taken) begin
+      aw_valid_r  <= two_bursts_r && !aw_second_r;
+      aw_second_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (start_bursts) begin
-      aw_addr_r <= rec_addr;
-      aw_len_r  <= AXI_LEN_W'(first_beats - 1'b1);
+    if (take) begin
+      aw_addr_r    <= rec_addr_r;
+      aw_len_r     <= AXI_LEN_W'(first_beats_r - 1'b1);
+      two_bursts_r <= (first_beats_r != BEAT_CNT_W'(RING_BEATS));
+      next_page_r  <= rec_addr_r[AXI_ADDR_W-1:12] + 1'b1;
+      second_len_r <= AXI_LEN_W'(RING_BEATS) - AXI_LEN_W'(first_beats_r) - 1'b1;
     end else if (aw_taken && !aw_second_r) begin
-      aw_addr_r <= {rec_page_r + 1'b1, 12'h000};
-      aw_len_r  <= AXI_LEN_W'(RING_BEATS) - AXI_LEN_W'(first_beats_r) - 1'b1;
+      aw_addr_r <= {next_page_r, 12'h000};
+      aw_len_r  <= second_len_r;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (start_bursts) w_index_r <= '0;
-    else if (w_beat) w_index_r <= w_index_r + 1'b1;
   end
 
   assign o_aw_valid = aw_valid_r;
-  assign o_aw_addr = aw_addr_r;
-  assign o_aw_len = aw_len_r;
-  assign o_w_valid = (w_left_r != '0);
-  assign o_w_data = data_r[AXI_DATA_W-1:0];
+  assign o_aw_addr  = aw_addr_r;
+  assign o_aw_len   = aw_len_r;
+
+  // WRITE DATA
+  // Beats pass straight from the copy buffer to W, so records follow each other
+  // on W without a gap.
+  logic      plan_empty;
+  plan_t     plan_in;
+  plan_t     plan;
+  logic      w_beat;
+  logic      record_end;
+  beat_cnt_t w_index_r;
+
+  assign plan_in.first_beats = first_beats_r;
+  assign plan_in.two_bursts  = (first_beats_r != BEAT_CNT_W'(RING_BEATS));
+
+  // Occupancy counts are not needed here.
+  /* verilator lint_off PINCONNECTEMPTY */
+  skr_fifo #(
+      .DEPTH(PLAN_DEPTH),
+      .WIDTH($bits(plan_t))
+  ) u_plan (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (take),
+      .i_data (plan_in),
+      .o_full (plan_full),
+      .i_pop  (record_end),
+      .o_data (plan),
+      .o_empty(plan_empty),
+      .o_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign o_w_valid = !plan_empty && i_beat_valid;
+  assign o_beat_ready = !plan_empty && i_w_ready;
+  assign w_beat = o_w_valid && i_w_ready;
+  assign record_end = w_beat && (w_index_r == beat_cnt_t'(RING_BEATS - 1));
+  assign o_w_data = i_beat_data;
   assign o_w_strb = '1;
-  assign o_w_last   = (w_left_r == beat_cnt_t'(1)) ||
-      (two_bursts_r && (w_index_r == first_beats_r - 1'b1));
+  assign o_w_last = (w_index_r == beat_cnt_t'(RING_BEATS - 1)) ||
+      (plan.two_bursts && (w_index_r == plan.first_beats - 1'b1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) w_index_r <= '0;
+    else if (record_end) w_index_r <= '0;
+    else if (w_beat) w_index_r <= w_index_r + 1'b1;
+  end
 
   // RESPONSES
   // Each burst leaves a flag that tells whether it ends its record.
@@ -260,15 +267,13 @@ module skr_ring_writer
   assign o_wr_error = wr_error_r;
 
   // INDICES
-  index_t visible_next;
-  rec_offset_t issued_offset_next;
+  index_t      visible_next;
+  rec_offset_t visible_offset_r;
   rec_offset_t visible_offset_next;
-  index_t unseen;  // issued records not yet visible
-  index_t unseen_r;
+  index_t      unseen;  // issued records not yet visible
+  index_t      unseen_r;
 
-  assign visible_next = (visible_r + index_t'(1) == i_ring_size) ? '0 : visible_r + index_t'(1);
-  assign issued_offset_next = (issued_next == '0) ? '0 :
-      issued_offset_r + rec_offset_t'(RING_REC_BYTES);
+  assign visible_next = index_after(visible_r, i_ring_size);
   assign visible_offset_next = (visible_next == '0) ? '0 :
       visible_offset_r + rec_offset_t'(RING_REC_BYTES);
   assign unseen = (issued_r >= visible_r) ? issued_r - visible_r :
@@ -277,16 +282,21 @@ module skr_ring_writer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_ring_clear) begin
       issued_r         <= '0;
-      issued_offset_r  <= '0;
+      write_index_r    <= '0;
+      write_offset_r   <= '0;
       visible_r        <= '0;
       visible_offset_r <= '0;
     end else begin
       if (i_stop_rewind) begin
-        issued_r        <= visible_r;
-        issued_offset_r <= visible_offset_r;
-      end else if (issue) begin
-        issued_r        <= issued_next;
-        issued_offset_r <= issued_offset_next;
+        issued_r       <= visible_r;
+        write_index_r  <= visible_r;
+        write_offset_r <= visible_offset_r;
+      end else begin
+        if (issue) issued_r <= issued_next;
+        if (take) begin
+          write_index_r  <= write_next;
+          write_offset_r <= write_offset_next;
+        end
       end
       if (advance_visible) begin
         visible_r        <= visible_next;
@@ -295,33 +305,35 @@ module skr_ring_writer
     end
   end
 
+  // The next address settles two clocks after the write offset moves.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_ring_clear || i_stop_rewind || take) addr_age_r <= '0;
+    else if (!addr_ready) addr_age_r <= addr_age_r + 1'b1;
+  end
+
   assign o_wr_index     = visible_r;
   assign o_issued_index = issued_r;
 
   // REWIND
+  // Slots taken and not made visible are lost to the stop. Their records were read
+  // from staging or not, and written or not.
   logic              drop_error_valid_r;
   logic [DROP_W-1:0] drop_error_count_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stop_drops_r       <= '0;
-      drop_error_valid_r <= 1'b0;
-    end else begin
-      drop_error_valid_r <= i_stop_rewind;
-      if (i_stop_rewind || i_ring_clear) stop_drops_r <= '0;
-      else if (accept && i_stop) stop_drops_r <= stop_drops_r + 1'b1;
-    end
+    if (!i_rst_n) drop_error_valid_r <= 1'b0;
+    else drop_error_valid_r <= i_stop_rewind;
   end
 
   always_ff @(posedge i_clk) begin
     unseen_r <= unseen;
-    if (i_stop_rewind) drop_error_count_r <= DROP_W'(unseen_r) + DROP_W'(stop_drops_r);
+    if (i_stop_rewind) drop_error_count_r <= DROP_W'(unseen_r);
   end
 
   assign o_drop_error_valid = drop_error_valid_r;
   assign o_drop_error_count = drop_error_count_r;
 
-  assign o_idle = !holding_r && resp_empty;
+  assign o_idle = !aw_valid_r && plan_empty && resp_empty;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -338,16 +350,22 @@ module skr_ring_writer
   a_rewind_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop_rewind |-> o_idle && $past(
       o_idle
+  ) && !$past(
+      issue
   ))
   else $error("skr_ring_writer: rewind with writes outstanding");
 
-  a_stop_drops_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && i_stop |-> stop_drops_r != '1)
-  else $error("skr_ring_writer: too many records during a stop");
-
   a_ring_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> i_ring_size >= index_t'(2))
-  else $error("skr_ring_writer: record issued to a ring smaller than two");
+  else $error("skr_ring_writer: slot taken in a ring smaller than two");
+
+  a_take_has_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> write_index_r != issued_r)
+  else $error("skr_ring_writer: record taken without a slot");
+
+  a_beat_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat_ready && i_beat_valid |-> !plan_empty)
+  else $error("skr_ring_writer: beat taken with no record");
 
   logic w_wait;
   logic aw_wait;

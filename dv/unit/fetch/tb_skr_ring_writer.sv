@@ -25,9 +25,13 @@ module tb_skr_ring_writer #(
   always @(posedge clk) now++;
 
   // DUT
+  logic                     slot_req;
+  logic                     slot_grant;
   logic                     rec_valid;
-  logic                     rec_ready;
-  record_t                  rec;
+  logic                     rec_take;
+  logic                     beat_valid;
+  logic                     beat_ready;
+  logic    [AXI_DATA_W-1:0] beat_data;
   addr_t                    ring_base;
   logic    [   INDEX_W-1:0] ring_size;
   logic                     ring_clear;
@@ -37,7 +41,6 @@ module tb_skr_ring_writer #(
   logic    [   INDEX_W-1:0] wr_index;
   logic    [   INDEX_W-1:0] issued_index;
   logic                     ring_idle;
-  logic                     job;
   logic                     visible;
   logic                     drop_full;
   logic                     wr_error;
@@ -87,9 +90,13 @@ module tb_skr_ring_writer #(
   ) u_ring (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
+      .i_slot_req        (slot_req),
+      .o_slot_grant      (slot_grant),
       .i_rec_valid       (rec_valid),
-      .o_rec_ready       (rec_ready),
-      .i_rec             (rec),
+      .o_rec_take        (rec_take),
+      .i_beat_valid      (beat_valid),
+      .o_beat_ready      (beat_ready),
+      .i_beat_data       (beat_data),
       .i_ring_base       (ring_base),
       .i_ring_size       (ring_size),
       .i_ring_clear      (ring_clear),
@@ -99,7 +106,6 @@ module tb_skr_ring_writer #(
       .o_wr_index        (wr_index),
       .o_issued_index    (issued_index),
       .o_idle            (ring_idle),
-      .o_job             (job),
       .o_visible         (visible),
       .o_drop_full       (drop_full),
       .o_wr_error        (wr_error),
@@ -302,6 +308,7 @@ module tb_skr_ring_writer #(
   end
 
   // RING MODEL
+  record_t pick_rec;
   record_t expected[int];  // record expected at each ring index
   int model_issued = 0;
   int model_visible = 0;
@@ -334,16 +341,16 @@ module tb_skr_ring_writer #(
     end
   endfunction
 
-  // Issue decisions seen at the ring writer's input.
+  // Slot decisions seen at the ring writer's input.
   always @(posedge clk) begin
-    if (rst_n && rec_valid && rec_ready) begin
+    if (rst_n && slot_req) begin
       int next;
       next = (model_issued + 1) % ring_size;
       jobs_sent++;
       if (stop) stopped_jobs++;
       else if (next == rd_index) drops_full_expected++;
       else begin
-        expected[model_issued] = rec;
+        expected[model_issued] = pick_rec;
         model_issued = next;
       end
     end
@@ -368,6 +375,36 @@ module tb_skr_ring_writer #(
     end
   end
 
+  // COPY BUFFER STAND-IN
+  // Records of granted slots are offered after a random wait, and a taken record's
+  // beats follow without a gap, as the copy buffer gives them.
+  record_t copy_recs[$];
+  logic [AXI_DATA_W-1:0] beat_queue[$];
+  int offer_wait = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || stop_rewind) begin
+      copy_recs.delete();
+      offer_wait = 0;
+    end else begin
+      if (slot_req && slot_grant) copy_recs.push_back(pick_rec);
+      if (rec_take) begin
+        for (int b = 0; b < RING_BEATS; b++) beat_queue.push_back(copy_recs[0][AXI_DATA_W*b+:AXI_DATA_W]);
+        void'(copy_recs.pop_front());
+        offer_wait = $urandom_range(6);
+      end else if (offer_wait > 0) begin
+        offer_wait--;
+      end
+      if (beat_valid && beat_ready) void'(beat_queue.pop_front());
+    end
+  end
+
+  always @(negedge clk) begin
+    rec_valid  = (copy_recs.size() != 0) && (offer_wait == 0);
+    beat_valid = (beat_queue.size() != 0);
+    beat_data  = beat_valid ? beat_queue[0] : '0;
+  end
+
   // Once a record's first beat is taken, the rest follow in the next clocks.
   int ring_beats_left = 0;
   always @(posedge clk) begin
@@ -384,18 +421,14 @@ module tb_skr_ring_writer #(
   end
 
   // STIMULUS
-  // Inputs change at the falling edge, and a flag set at the rising edge tells
-  // whether the record was taken there.
-  logic rec_taken;
-  always @(posedge clk) rec_taken <= rec_valid && rec_ready;
-
+  // A pick asks for a slot for one clock, with its record beside it.
   task automatic send_records(input int count, input int gap_max);
     for (int i = 0; i < count; i++) begin
       @(negedge clk);
-      rec_valid = 1'b1;
-      rec = random_record();
-      do @(negedge clk); while (!rec_taken);
-      rec_valid = 1'b0;
+      slot_req = 1'b1;
+      pick_rec = random_record();
+      @(negedge clk);
+      slot_req = 1'b0;
       repeat ($urandom_range(gap_max)) @(negedge clk);
     end
   endtask
@@ -404,7 +437,9 @@ module tb_skr_ring_writer #(
     int count;
     count = 0;
     @(posedge clk);
-    while ((!ring_idle || base_bursts_sent != base_responses || base_aw_valid) && count < 20000) begin
+    // Records left in the copy buffer at a stop are never written.
+    while ((!ring_idle || (copy_recs.size() != 0 && !stop) || base_bursts_sent != base_responses ||
+            base_aw_valid) && count < 20000) begin
       @(posedge clk);
       count++;
     end
@@ -424,8 +459,8 @@ module tb_skr_ring_writer #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n = 1'b0;
-    rec_valid = 1'b0;
-    rec = '0;
+    slot_req = 1'b0;
+    pick_rec = '0;
     ring_base = 40'h00_1000_0F80;  // record 0 crosses a 4 KB boundary
     ring_size = 16'd40;
     ring_clear = 1'b0;
@@ -485,17 +520,15 @@ module tb_skr_ring_writer #(
     end
     begin
       int unseen;
-      int taken_in_stop;
       unseen = (model_issued - model_visible + ring_size) % ring_size;
-      taken_in_stop = stopped_jobs;
       stop_rewind <= 1'b1;
       @(posedge clk);
       stop_rewind <= 1'b0;
       @(posedge clk);
-      if (!drop_error_valid || drop_error_count != unseen + taken_in_stop) begin
+      if (!drop_error_valid || drop_error_count != unseen) begin
         errors++;
         $error("drop count %0d (valid %b), expected %0d", drop_error_count, drop_error_valid,
-               unseen + taken_in_stop);
+               unseen);
       end
       if (issued_index != wr_index) begin
         errors++;
