@@ -12,7 +12,7 @@ lint_params = $(patsubst desc%,DESC_EN=%,$(word 1,$(subst _, ,$(1)))) \
 # Units are linted by their own tops while the top is not yet complete. One
 # module per file lets a file name give the module, and a unit top is a module
 # that no other file of the unit names. Every module of common is its own top.
-LINT_UNITS := common fetch filter detect seq refine arith orient desc window select kppath
+LINT_UNITS := common fetch filter detect seq refine arith orient desc window select kppath merge
 # Units that import another unit's packages or modules list it here.
 LINT_DEPS.arith := refine
 LINT_DEPS.orient := refine arith
