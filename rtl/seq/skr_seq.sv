@@ -48,6 +48,12 @@ module skr_seq
     output logic                        o_front_flush,
     output logic                        o_stop,
     output logic                        o_stop_rewind,
+    // Record merge
+    output logic                        o_pass_start,
+    output logic                        o_merge_start,
+    output logic                        o_merge,
+    output logic                        o_merge_phase,
+    input  logic                        i_merge_busy,
     // Throughput
     input  logic                        i_pair_taken,
     output logic        [         31:0] o_front_cycles_inc
@@ -68,7 +74,8 @@ module skr_seq
     S_STOP    = 3'd3,
     S_FLUSH   = 3'd4,
     S_SETTLE  = 3'd5,
-    S_REWIND  = 3'd6
+    S_REWIND  = 3'd6,
+    S_MERGE   = 3'd7
   } state_e;
 
   state_e state_r;
@@ -117,7 +124,7 @@ module skr_seq
   logic stopping;
   logic stop_event;
 
-  assign running = (state_r == S_STRIPES) || (state_r == S_DRAIN);
+  assign running = (state_r == S_STRIPES) || (state_r == S_DRAIN) || (state_r == S_MERGE);
   assign stopping = (state_r == S_STOP) || (state_r == S_FLUSH) || (state_r == S_SETTLE) ||
       (state_r == S_REWIND);
   assign stop_event = running && (i_abort || i_rd_error || i_wr_error);
@@ -174,7 +181,8 @@ module skr_seq
   logic [1:0] octave_r;
   logic last_pass;
 
-  assign unused_settings = ^{i_cfg.contrast, i_cfg.edge_ratio, i_cfg.budget};
+  assign unused_settings = ^{i_cfg.contrast, i_cfg.edge_ratio, i_cfg.budget, i_cfg.stage_base,
+                            i_cfg.stage_size};
   assign o_octave = octave_r;
   assign o_frame_w = i_cfg.frame_w >> octave_r;
   assign o_frame_h = i_cfg.frame_h >> octave_r;
@@ -238,6 +246,7 @@ module skr_seq
   always_comb begin
     case (state_r)
       S_DRAIN, S_SETTLE: quiet = i_bus_idle && i_front_idle;
+      S_MERGE: quiet = i_bus_idle && !i_merge_busy;
       S_STOP: quiet = i_bus_idle;
       default: quiet = 1'b0;
     endcase
@@ -264,6 +273,10 @@ module skr_seq
         else if (cmd_take && last_stripe) state_nxt = S_DRAIN;
       end
       S_DRAIN: begin
+        if (stop_event) state_nxt = S_STOP;
+        else if (settled) state_nxt = S_MERGE;
+      end
+      S_MERGE: begin
         if (stop_event) state_nxt = S_STOP;
         else if (settled && last_pass) begin
           state_nxt = S_IDLE;
@@ -292,7 +305,7 @@ module skr_seq
     end else begin
       state_r <= state_nxt;
       if (begin_ok) octave_r <= '0;
-      else if (state_r == S_DRAIN && state_nxt == S_STRIPES) octave_r <= octave_r + 1'b1;
+      else if (state_r == S_MERGE && state_nxt == S_STRIPES) octave_r <= octave_r + 1'b1;
       if (state_nxt == S_STRIPES && state_r != S_STRIPES) x0_r <= '0;
       else if (cmd_take) x0_r <= x0_r + DIM_W'(i_cfg.stripe_w);
       if (state_r == S_REWIND) rewind_r <= rewind_r + 1'b1;
@@ -340,6 +353,22 @@ module skr_seq
     end
   end
 
+  // MERGE PHASE
+  // The phase chooses the bus ports of the merge over those of the stripes. It
+  // holds through a stop, so the merge's last bursts keep their ports.
+  logic merge_phase_r;
+
+  assign o_pass_start  = pass_start;
+  assign o_merge_start = (state_nxt == S_MERGE) && (state_r != S_MERGE);
+  assign o_merge       = (state_r == S_MERGE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || pass_start || frame_end) merge_phase_r <= 1'b0;
+    else if (o_merge_start) merge_phase_r <= 1'b1;
+  end
+
+  assign o_merge_phase = merge_phase_r;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_cmd_stable :
@@ -366,6 +395,14 @@ module skr_seq
   a_held_only_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> pending_r)
   else $error("skr_seq: held without a pending start");
+
+  a_merge_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_merge_start |-> settled && !stop_event)
+  else $error("skr_seq: merge began before the staging phase had settled");
+
+  a_no_cmd_in_merge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_merge_phase |-> !o_cmd_valid)
+  else $error("skr_seq: stripe command in the merge phase");
 
   a_no_cmd_while_stopping :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stopping |-> !o_cmd_valid)

@@ -80,6 +80,12 @@ module tb_skr_seq;
   logic pair_taken;
   logic [31:0] front_cycles_inc;
 
+  logic pass_start;
+  logic merge_start;
+  logic merge;
+  logic merge_phase;
+  logic merge_busy;
+
   skr_seq u_dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
@@ -122,6 +128,11 @@ module tb_skr_seq;
       .o_front_flush      (front_flush),
       .o_stop             (stop),
       .o_stop_rewind      (stop_rewind),
+      .o_pass_start       (pass_start),
+      .o_merge_start      (merge_start),
+      .o_merge            (merge),
+      .o_merge_phase      (merge_phase),
+      .i_merge_busy       (merge_busy),
       .i_pair_taken       (pair_taken),
       .o_front_cycles_inc (front_cycles_inc)
   );
@@ -339,6 +350,12 @@ module tb_skr_seq;
   longint last_handshake;
   longint pass_end;
   bit pass_idle_seen;
+  int passes_seen;  // pass starts in the frame
+  int merges_seen;  // merge starts in the frame
+  bit merge_open;  // from a merge start to the next pass or the frame end
+  bit merge_ended;  // the open merge has gone idle with the bus
+  bit phase_expected;
+  int stops_in_merge;
   bit offer_open;
   stripe_cmd_t offer_cmd;
 
@@ -381,6 +398,7 @@ module tb_skr_seq;
 
   // UNIT MODEL STATE
   longint bus_busy_until;
+  longint merge_busy_until;
   longint front_busy_until;
   bit front_hold;
 
@@ -443,6 +461,10 @@ module tb_skr_seq;
       last_handshake = now;
       pass_end = now;
       pass_idle_seen = 1'b1;
+      passes_seen = 0;
+      merges_seen = 0;
+      merge_open = 1'b0;
+      merge_ended = 1'b0;
       stopping = 1'b0;
       stop_risen = 1'b0;
       bus_idle_after_stop = 1'b0;
@@ -476,6 +498,13 @@ module tb_skr_seq;
         if (offer_open && cmd !== offer_cmd) fail("stripe command changed while waiting for ready");
         if (expected_first[cmd_index] && o > 0 && !pass_idle_seen)
           fail($sformatf("octave %0d offered before the units of octave %0d were idle", o, o - 1));
+        if (expected_first[cmd_index] && o > 0 && (merges_seen != o || !merge_ended))
+          fail($sformatf(
+               "octave %0d offered after %0d merges, the last one ended %b",
+               o,
+               merges_seen,
+               merge_ended
+               ));
         if (octave !== 2'(o) || frame_w !== e.frame_w || frame_h !== e.frame_h || bank !== (o != 0))
           fail($sformatf(
                "pass settings octave %0d %0dx%0d bank %0d, expected %0d %0dx%0d",
@@ -510,6 +539,33 @@ module tb_skr_seq;
     offer_cmd  = cmd;
     if (in_frame && now > pass_end && bus_idle && front_idle) pass_idle_seen = 1'b1;
 
+    // Passes and merges
+    // The clock that starts the next pass is the merge's last one.
+    if (merge && !((merge_open || merge_start) && !stopping)) fail("o_merge high outside a merge phase");
+    if (pass_start) begin
+      if (!in_frame && !frame_begin) fail("o_pass_start outside a frame");
+      else if (stopping) fail("o_pass_start during the stop path");
+      else if (passes_seen != merges_seen) fail("a pass began before the last one merged");
+      passes_seen++;
+      merge_open = 1'b0;
+    end
+    if (merge_start) begin
+      if (!in_frame) fail("o_merge_start outside a frame");
+      else if (stopping) fail("o_merge_start during the stop path");
+      else if (!(cmd_index == cmd_total || expected_first[cmd_index]) || !pass_idle_seen)
+        fail("o_merge_start before the last stripe of the pass had ended and the units were idle");
+      else if (merges_seen + 1 != passes_seen) fail("o_merge_start twice in one pass");
+      merges_seen++;
+      merge_open  = 1'b1;
+      merge_ended = 1'b0;
+    end
+    if (merge_open && !merge_start && !merge_busy && bus_idle) merge_ended = 1'b1;
+    if (merge_open && !stopping && !merge_ended && !merge_start && !merge)
+      fail("o_merge low while the merge runs");
+    if (merge_phase !== phase_expected)
+      fail($sformatf("o_merge_phase %b, expected %b", merge_phase, phase_expected));
+    phase_expected = merge_open && in_frame && !done;
+
     // Stop causes
     if (abort || rd_error || wr_error) begin
       if (in_frame && !stopping) begin
@@ -521,6 +577,7 @@ module tb_skr_seq;
         if (cmd_valid && !cmd_ready) stops_offered++;
         if (handshake) stops_taken++;
         if (cmd_index == cmd_total) stops_last_pass++;
+        if (merge_open) stops_in_merge++;
         if (abort && (rd_error || wr_error)) stops_double++;
         else if (abort) stops_abort++;
         else if (rd_error && wr_error) stops_double++;
@@ -601,6 +658,13 @@ module tb_skr_seq;
           if (cmd_index != cmd_total)
             fail($sformatf("o_done after %0d of %0d stripes", cmd_index, cmd_total));
           else if (!pass_idle_seen) fail("o_done before the units of the last pass were idle");
+          else if (merges_seen != int'(frame_cfg.octaves) || !merge_ended)
+            fail($sformatf(
+                 "o_done after %0d merges of %0d, the last one ended %b",
+                 merges_seen,
+                 frame_cfg.octaves,
+                 merge_ended
+                 ));
           frames_plain++;
         end
         in_frame = 1'b0;
@@ -649,7 +713,7 @@ module tb_skr_seq;
   function automatic bit frame_safe();
     bit units_busy;
     units_busy = !(bus_idle && front_idle) && (now + 1 <= bus_busy_until || now + 1 <= front_busy_until);
-    return in_frame && !stopping && (cmd_index < cmd_total || units_busy);
+    return in_frame && !stopping && (cmd_index < cmd_total || units_busy || (merge_busy && now + 1 <= merge_busy_until));
   endfunction
 
   task automatic direct();
@@ -764,6 +828,15 @@ module tb_skr_seq;
       front_hold = 1'b0;
       front_busy_until = now + random_range(1, 24);
     end
+    // The merge runs for a while after its start and writes the ring, and a stop
+    // ends its picks at once.
+    if (merge_start) begin
+      merge_busy_until = now + random_range(1, 120);
+      length = random_range(0, 40);
+      if (merge_busy_until + length > bus_busy_until) bus_busy_until = merge_busy_until + length;
+    end
+    if (stopping && now == stop_clock) merge_busy_until = now;
+    merge_busy <= now + 1 <= merge_busy_until;
     bus_idle   <= now + 1 > bus_busy_until;
     front_idle <= !front_hold && now + 1 > front_busy_until;
     pair_taken <= !front_idle && chance(40);
@@ -817,6 +890,9 @@ module tb_skr_seq;
     front_idle = 1'b1;
     pair_taken = 1'b0;
     bus_busy_until = 0;
+    merge_busy_until = 0;
+    merge_busy = 1'b0;
+    phase_expected = 1'b0;
     front_busy_until = 0;
     front_hold = 1'b0;
     repeat (5) @(posedge clk);
@@ -840,6 +916,7 @@ module tb_skr_seq;
     $display(
         "tb_skr_seq: stops %0d before the first command was taken, %0d between passes, %0d in the last pass",
         stops_before_command, stops_between_passes, stops_last_pass);
+    $display("tb_skr_seq: stops %0d in a merge phase", stops_in_merge);
     $display("tb_skr_seq: stops %0d with a command offered, %0d in the clock a command was taken",
              stops_offered, stops_taken);
     $display(
@@ -851,7 +928,7 @@ module tb_skr_seq;
         "tb_skr_seq: %0d starts waited for staged writes to settle, %0d writes while a start was pending",
         settle_waits, late_writes);
     if (frames_plain == 0 || stops_abort == 0 || stops_read == 0 || stops_write == 0 || stops_double == 0 ||
-        stops_before_command == 0 || stops_between_passes == 0 || stops_offered == 0 ||
+        stops_before_command == 0 || stops_between_passes == 0 || stops_offered == 0 || stops_in_merge == 0 ||
         stops_taken == 0 || stops_last_pass == 0 ||
         stops_late_error == 0 || held_begun == 0 || held_overrun == 0 || held_cancelled == 0 ||
         idle_aborts == 0 || settle_waits == 0 || late_writes == 0) begin
