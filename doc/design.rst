@@ -49,6 +49,11 @@ Units and folders
        (header-only records)
    * - ``rtl/kppath``
      - ``skr_kp_path`` (candidate queue head to records)
+   * - ``rtl/merge``
+     - ``skr_merge`` (record merge), ``skr_stage_write`` (staging writes),
+       ``skr_merge_heads`` (segment table and key store),
+       ``skr_merge_tree`` (min tree), ``skr_merge_read`` (staging reads and
+       copy buffer)
    * - ``rtl/top``
      - ``skr_sift``
 
@@ -128,23 +133,200 @@ in neighbouring lanes and levels, but capture takes six.
 Records and the ring writer
 ---------------------------
 
-A producer hands the ring writer a whole ``record_t`` (header and
-descriptor) with ``i_rec_valid`` and ``o_rec_ready``. ``skr_ring_writer``
-also takes the working ring base and size, ``i_ring_clear`` (a pulse that
-clears its issued and visible indices when a frame begins with a new ring),
-the live ``i_rd_index``, ``i_stop`` and ``i_stop_rewind`` (a pulse at the
-end of a stopped frame that sets the issued index back to the visible one).
-It gives ``o_wr_index`` (visible), ``o_issued_index``, ``o_idle`` (every
-issued write has its response), the event pulses ``o_job`` (a record
-taken), ``o_visible`` (the visible index advanced), ``o_drop_full``,
-``o_wr_error``, and ``o_drop_error_count`` with ``o_drop_error_valid`` for
-the records lost at a rewind. The parameter ``DESC_EN`` selects 144-byte or
-16-byte records.
+The ring writer owns the ring's issued and visible indices, and the merge
+asks it for a slot in the clock of each pick (``i_slot_req``). It grants the
+slot (``o_slot_grant``) when the issued index plus one, modulo the size,
+differs from the live ``i_rd_index`` and no stop is raised, and the issued
+index then advances. A pick that finds the ring full gives an
+``o_drop_full`` pulse one clock later.
 
-``skr_axi_wr_arb`` merges the bursts of the base writer and the ring writer
-onto AW and W with one AWID. It keeps the owner of every issued burst in a
-FIFO and routes each B response to it, so B responses return in issue
-order. A burst's W beats follow its AW.
+Records of granted slots come later, in slot order, from the merge's copy
+buffer. ``i_rec_valid`` says that a whole record waits in the beat queue,
+``o_rec_take`` takes it, and its beats follow on ``i_beat_valid``,
+``o_beat_ready`` and ``i_beat_data``. The writer keeps the address of the
+oldest slot not yet written ready in a register, so a taken record has its
+first burst on AW in the next clock. A stop therefore never finds a taken
+record without its first burst, and records stay atomic. The beats pass
+straight on to W, so the next record's address can go out while the last
+one's beats still flow.
+
+The other ring rules are unchanged. The visible index advances when the last
+response of the next record arrives and every response of that record was
+OKAY, and a failed record holds it for the rest of the frame.
+``i_stop_rewind`` sets the issued index and the write position back to the
+visible index, and ``o_drop_error_count`` with ``o_drop_error_valid`` then
+gives the slots that were taken and never made visible. ``i_ring_clear``
+clears every index when a frame begins with a new ring. ``o_idle`` is high
+when no burst waits for AW, W or B. ``DESC_EN`` selects 144-byte or 16-byte
+records.
+
+``skr_axi_wr_arb`` merges the bursts of the base writer and of a record
+writer onto AW and W with one AWID. It keeps the owner of every issued
+burst in a FIFO and routes each B response to it, so B responses return in
+issue order. A burst's W beats follow its AW.
+
+Record merge
+------------
+
+A pass stages its records in memory as they finish and copies them to the
+ring in row order once its last stripe has ended. ``skr_merge`` holds both
+halves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - description
+   * - ``i_stage_base``, ``i_stage_size``
+     - in
+     - working staging base and size
+   * - ``i_pass_start``, ``i_merge_start``
+     - in
+     - pulses from the sequencer at the start of each phase
+   * - ``o_merge_busy``
+     - out
+     - the merge phase has records to pick or copy
+   * - ``i_stop``, ``i_stop_rewind``
+     - in
+     - stop level and the rewind pulse at the end of a stopped frame
+   * - ``o_idle``
+     - out
+     - no staging write or read waits for its response or data
+   * - ``i_rec_valid``, ``o_rec_ready``, ``i_rec``, ``i_rec_row``,
+       ``i_rec_first_row``
+     - in, out
+     - records from the keypoint path, with the detected octave row and the
+       first stored row of the stripe
+   * - ``o_slot_req``, ``i_slot_grant``
+     - out, in
+     - ring slot asked for at each pick
+   * - ``o_copy_valid``, ``i_copy_take``, ``o_beat_*``
+     - out
+     - records of granted slots to the ring writer
+   * - ``o_aw_*``, ``o_w_*``, ``i_b_*``, ``o_wr_error``
+     - out, in
+     - staging writes
+   * - ``o_ar_*``, ``i_r_*``, ``o_rd_error``
+     - out, in
+     - staging reads
+   * - ``o_record_job``, ``o_drop_stage``, ``o_stage_full``,
+       ``o_drop_error_count``, ``o_drop_error_valid``
+     - out
+     - counter events and the staging full flag
+
+Staging phase
+~~~~~~~~~~~~~
+
+``skr_stage_write`` numbers the records of a pass from 0 as it takes them.
+Record i goes to ``STAGE_BASE`` + R i in one burst, or in two where it
+crosses 4 KB. The writer holds one record at a time, which is plenty, since
+a record takes about a hundred clocks of keypoint work. Its row goes into
+the key store at address i in the same clock.
+
+A record opens a new segment when the first stored row of its stripe
+changes. It also opens one when its row is below the previous record's,
+because the stored-row count wraps at 2^16 and two stripes could then share
+a first row. Two stripes that end up in one segment still merge correctly,
+since that segment's rows do not fall. A segment records its first index,
+its last index and the row of its head. A stripe without records has no
+segment, and a pass has at most 60 stripes against 64 entries.
+
+The writer compares each record with the capacity min(``STAGE_SIZE``,
+16384). The record that goes past it marks the pass as overflowed, sends
+``o_stage_full`` and counts itself and every staged record in
+``o_drop_stage``. Every later record of the pass is taken and counted there
+one by one without a write. Records that arrive during a stop are taken and
+never staged, and they never make a pass overflow.
+
+Merge phase and the pick loop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``skr_merge_tree`` finds the segment whose head has the lowest key {row,
+segment} over 64 leaves, two comparator levels a clock, so the winner is
+registered after three clocks. An empty head loses to every full one and its
+row is never compared. Between equal rows the left leaf wins, which is the
+lower segment and so the earlier stripe. Records within a segment keep their
+order because a segment is walked from its first index up.
+
+A pick happens when the winner was found on heads that hold every earlier
+pick, the read queue has room and no stop is raised. The loop takes six
+clocks from one pick to the next.
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock
+     - step
+   * - 0
+     - pick, ring slot asked for, tree tokens cleared
+   * - 1
+     - the segment's head and last index are read from the table
+   * - 2
+     - the head index moves on and the key store reads the next row
+   * - 3
+     - the head row and its valid bit are written back
+   * - 4 to 6
+     - the three tree stages see the new heads, and the next pick is in
+       clock 6
+
+A token follows the heads through the tree stages, so a result counts only
+when every stage has seen the heads after the last pick. The loop never
+waits for memory, and at six clocks it stays below the nine W beats that a
+record needs. A pick whose slot is refused counts a ring-full drop and moves
+the segment on without a staging read.
+
+Staging reads and the copy buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Picks with a slot queue their staging index (eight entries). ``skr_merge_read``
+takes the head of the queue when one of the eight copy-buffer slots is free,
+forms its address in three clocks and reads it as one burst or two, with at
+most eight bursts in flight. A record whose first burst has not gone out
+when the stop arrives is never read, while the second burst of a split
+record goes out whatever the stop.
+
+All reads use one ARID, so bursts return in order, and records take their
+slots in that order. Beats therefore land in the copy buffer (72 beats of
+128 bits behind ``skr_ram_1r1w``) at consecutive addresses, and leave it
+in the same order as soon as they land and the beat queue has room. The
+beat queue holds 20 beats in flops, one record on W and the next. A slot is
+freed with its last beat, and the record is offered to the ring writer once
+all its beats are in the queue. A record whose read returned an error is
+never offered, because the error raises the stop first.
+
+Holding a slot only from the read address to the last beat's arrival keeps
+the cost near (L + 9) / 8 clocks a record at a read latency of L. The unit
+testbench measures 10.07 clocks a record at 64 clocks from address to first
+beat (``make perf-merge``).
+
+Phases and ports
+~~~~~~~~~~~~~~~~
+
+The sequencer runs a merge phase after the staging phase of every pass,
+once the last stripe has ended and every unit and bus writer has been idle
+for four clocks. ``o_merge`` is high in the phase, and ``o_merge_phase``
+stays high from the merge start until the next pass or the end of the
+frame, stop path included. The next pass, or the end of the frame, follows
+when the merge is no longer busy and every write has its response.
+
+Staging writes and ring writes never overlap in time, because the merge
+phase begins after every staging response and the next staging phase after
+every ring response. The top therefore lets them share the arbiter's
+record port, chosen by ``o_merge_phase``, and routes B responses the same
+way. Stripe reads and staging reads share AR and R in the same manner.
+
+Stop
+~~~~
+
+A stop holds every new pick and every new first burst. Records that reach
+the staging writer afterwards are counted as jobs and never staged. At the
+rewind pulse the merge gives the records of the stopped pass that were never
+picked (those after the stop included), unless the pass had overflowed and
+counted them already. The ring writer gives the slots taken and never made
+visible, so each record is counted once. The rewind also clears the read
+queue and the copy buffer, so no record of the stopped frame reaches a later
+one.
 
 Keypoint path
 -------------
@@ -301,14 +483,16 @@ Sequencer and registers
 counters, and captures the staged set into ``frame_cfg_t`` on the sequencer's
 ``begin`` pulse. ``skr_seq`` owns the pending start, the ring rule, the
 configuration checks, the passes and the stripes, the stop path and the
-end of frame. A pass ends when the fetcher, filter bank, detector, candidate
-queue, refiner, selector, keypoint queue, window memory, orientation unit,
-descriptor or header formatter, base writer and ring writer are all idle.
-After a stop the sequencer waits for the bus units alone, then holds the
-reset of the front and keypoint units for two clocks (one clock from a flop
-is already released when assertions sample ``disable iff``), waits for
-every unit to be idle, and only then sends the rewind pulse to the ring
-writer, so records that reach it during the stop are counted.
+end of frame. The staging phase of a pass ends when the fetcher, filter
+bank, detector, candidate queue, refiner, selector, keypoint queue, window
+memory, orientation unit, descriptor or header formatter, base writer,
+staging writer and ring writer are all idle, and the merge phase follows
+(see "Record merge"). After a stop the sequencer waits for the bus units
+alone, then holds the reset of the front and keypoint units for two clocks
+(one clock from a flop is already released when assertions sample
+``disable iff``), waits for every unit to be idle, and only then sends the
+rewind pulse to the ring writer and the merge, so records that reach the
+staging writer during the stop are counted.
 
 The overlap checks (codes 14 to 16) compare byte ranges whose ends need
 products such as (H_o - 1) times a pitch and 41-bit sums, which do not fit
