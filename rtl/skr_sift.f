@@ -67,4 +67,10 @@ seq/skr_select_ctrl.sv
 seq/skr_row_retain.sv
 seq/skr_kp_record.sv
 kppath/skr_kp_path.sv
+merge/skr_merge_pkg.sv
+merge/skr_stage_write.sv
+merge/skr_merge_heads.sv
+merge/skr_merge_tree.sv
+merge/skr_merge_read.sv
+merge/skr_merge.sv
 top/skr_sift.sv

@@ -54,6 +54,7 @@ module skr_seq
     output logic                        o_merge,
     output logic                        o_merge_phase,
     input  logic                        i_merge_busy,
+    input  logic                        i_stage_full,
     // Throughput
     input  logic                        i_pair_taken,
     output logic        [         31:0] o_front_cycles_inc
@@ -174,6 +175,7 @@ module skr_seq
     o_err_set[ERR_START_OVERRUN] = start_overrun;
     o_err_set[ERR_ABORTED] = i_abort && (state_r != S_IDLE);
     o_err_set[ERR_HELD_CANCELLED] = cancel || start_dropped;
+    o_err_set[ERR_STAGE_FULL] = i_stage_full;
   end
 
   // PASS SETTINGS

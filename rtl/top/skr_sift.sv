@@ -118,10 +118,7 @@ module skr_sift
   logic         [            15:0]       wr_index;
   logic         [NUM_COUNTERS-1:0][31:0] count_inc;
   logic         [             1:0]       octave;
-  logic                                  merge_tied_low;
-
-  // The sequencer has no merge phase yet, so STATUS.MERGE reads 0.
-  assign merge_tied_low = 1'b0;
+  logic                                  merge;
 
   skr_regs #(
       .DESC_EN  (DESC_EN),
@@ -155,7 +152,7 @@ module skr_sift
       .i_busy             (busy),
       .i_held             (held),
       .i_drain_wait       (drain_wait),
-      .i_merge            (merge_tied_low),
+      .i_merge            (merge),
       .i_octave           (octave),
       .i_done             (done),
       .i_err_set          (err_set),
@@ -187,6 +184,11 @@ module skr_sift
   logic               stop_rewind;
   logic               pair_taken;
   logic        [31:0] front_cycles_inc;
+  logic               pass_start;
+  logic               merge_start;
+  logic               merge_phase;
+  logic               merge_busy;
+  logic               stage_full;
 
   skr_seq u_seq (
       .i_clk              (i_clk),
@@ -230,6 +232,12 @@ module skr_sift
       .o_front_flush      (front_flush),
       .o_stop             (stop),
       .o_stop_rewind      (stop_rewind),
+      .o_pass_start       (pass_start),
+      .o_merge_start      (merge_start),
+      .o_merge            (merge),
+      .o_merge_phase      (merge_phase),
+      .i_merge_busy       (merge_busy),
+      .i_stage_full       (stage_full),
       .i_pair_taken       (pair_taken),
       .o_front_cycles_inc (front_cycles_inc)
   );
@@ -265,9 +273,13 @@ module skr_sift
   assign front_rst_n = i_rst_n && !front_flush && !flush_hold_r;
 
   // FETCHER
-  logic      fetch_idle;
-  logic      pix_valid;
-  pix_pair_t pix;
+  logic                      fetch_idle;
+  logic                      fetch_rd_error;
+  logic                      fetch_ar_valid;
+  addr_t                     fetch_ar_addr;
+  logic      [AXI_LEN_W-1:0] fetch_ar_len;
+  logic                      pix_valid;
+  pix_pair_t                 pix;
 
   skr_fetch u_fetch (
       .i_clk        (i_clk),
@@ -277,12 +289,12 @@ module skr_sift
       .i_cmd        (cmd),
       .i_stop       (stop),
       .o_idle       (fetch_idle),
-      .o_rd_error   (rd_error),
-      .o_axi_arvalid(o_axi_arvalid),
-      .i_axi_arready(i_axi_arready),
-      .o_axi_araddr (o_axi_araddr),
-      .o_axi_arlen  (o_axi_arlen),
-      .i_axi_rvalid (i_axi_rvalid),
+      .o_rd_error   (fetch_rd_error),
+      .o_axi_arvalid(fetch_ar_valid),
+      .i_axi_arready(i_axi_arready && !merge_phase),
+      .o_axi_araddr (fetch_ar_addr),
+      .o_axi_arlen  (fetch_ar_len),
+      .i_axi_rvalid (i_axi_rvalid && !merge_phase),
       .o_axi_rready (o_axi_rready),
       .i_axi_rid    (i_axi_rid),
       .i_axi_rdata  (i_axi_rdata),
@@ -394,19 +406,105 @@ module skr_sift
       .o_idle          (kp_idle)
   );
 
-  // The ring writer takes records in job order and has no use for their rows.
-  logic unused_rec_rows;
+  // RECORD MERGE
+  logic                   merge_idle;
+  logic                   slot_req;
+  logic                   slot_grant;
+  logic                   copy_valid;
+  logic                   copy_take;
+  logic                   beat_valid;
+  logic                   beat_ready;
+  logic  [AXI_DATA_W-1:0] beat_data;
+  logic                   stage_aw_valid;
+  logic                   stage_aw_ready;
+  addr_t                  stage_aw_addr;
+  logic  [ AXI_LEN_W-1:0] stage_aw_len;
+  logic                   stage_w_valid;
+  logic                   stage_w_ready;
+  logic  [AXI_DATA_W-1:0] stage_w_data;
+  logic  [AXI_STRB_W-1:0] stage_w_strb;
+  logic                   stage_w_last;
+  logic                   stage_wr_error;
+  logic                   merge_ar_valid;
+  addr_t                  merge_ar_addr;
+  logic  [ AXI_LEN_W-1:0] merge_ar_len;
+  logic                   merge_rd_error;
+  logic                   record_job;
+  logic  [          31:0] drop_stage;
+  logic  [          31:0] merge_drop_count;
+  logic                   merge_drop_valid;
+  logic                   rec_b_valid;
+  logic                   rec_b_error;
 
-  assign unused_rec_rows = ^{rec_y_det, rec_first_row};
+  skr_merge #(
+      .DESC_EN    (DESC_EN),
+      .ROW_COUNT_W($bits(row_count_t))
+  ) u_merge (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_stage_base      (cfg.stage_base),
+      .i_stage_size      (cfg.stage_size),
+      .i_pass_start      (pass_start),
+      .i_merge_start     (merge_start),
+      .o_merge_busy      (merge_busy),
+      .i_stop            (stop),
+      .i_stop_rewind     (stop_rewind),
+      .o_idle            (merge_idle),
+      .i_rec_valid       (rec_valid),
+      .o_rec_ready       (rec_ready),
+      .i_rec             (rec),
+      .i_rec_row         (rec_y_det),
+      .i_rec_first_row   (rec_first_row),
+      .o_slot_req        (slot_req),
+      .i_slot_grant      (slot_grant),
+      .o_copy_valid      (copy_valid),
+      .i_copy_take       (copy_take),
+      .o_beat_valid      (beat_valid),
+      .i_beat_ready      (beat_ready),
+      .o_beat_data       (beat_data),
+      .o_aw_valid        (stage_aw_valid),
+      .i_aw_ready        (stage_aw_ready),
+      .o_aw_addr         (stage_aw_addr),
+      .o_aw_len          (stage_aw_len),
+      .o_w_valid         (stage_w_valid),
+      .i_w_ready         (stage_w_ready),
+      .o_w_data          (stage_w_data),
+      .o_w_strb          (stage_w_strb),
+      .o_w_last          (stage_w_last),
+      .i_b_valid         (rec_b_valid && !merge_phase),
+      .i_b_error         (rec_b_error),
+      .o_wr_error        (stage_wr_error),
+      .o_ar_valid        (merge_ar_valid),
+      .i_ar_ready        (i_axi_arready && merge_phase),
+      .o_ar_addr         (merge_ar_addr),
+      .o_ar_len          (merge_ar_len),
+      .i_r_valid         (i_axi_rvalid && merge_phase),
+      .i_r_id            (i_axi_rid),
+      .i_r_data          (i_axi_rdata),
+      .i_r_resp          (i_axi_rresp),
+      .i_r_last          (i_axi_rlast),
+      .o_rd_error        (merge_rd_error),
+      .o_record_job      (record_job),
+      .o_drop_stage      (drop_stage),
+      .o_stage_full      (stage_full),
+      .o_drop_error_count(merge_drop_count),
+      .o_drop_error_valid(merge_drop_valid)
+  );
+
+  // Stripe reads and staging reads never overlap in time, so they share AR,
+  // chosen by the phase.
+  assign o_axi_arvalid = merge_phase ? merge_ar_valid : fetch_ar_valid;
+  assign o_axi_araddr  = merge_phase ? merge_ar_addr : fetch_ar_addr;
+  assign o_axi_arlen   = merge_phase ? merge_ar_len : fetch_ar_len;
+  assign rd_error      = fetch_rd_error || merge_rd_error;
 
   // RING WRITER
   logic                   ring_idle;
-  logic                   rec_job;
   logic                   rec_visible;
   logic                   drop_full;
   logic                   ring_wr_error;
-  logic  [          31:0] drop_error_count;
-  logic                   drop_error_valid;
+  logic  [          31:0] ring_drop_count;
+  logic                   ring_drop_valid;
   logic  [          15:0] unused_issued_index;
   logic                   ring_aw_valid;
   logic                   ring_aw_ready;
@@ -417,17 +515,19 @@ module skr_sift
   logic  [AXI_DATA_W-1:0] ring_w_data;
   logic  [AXI_STRB_W-1:0] ring_w_strb;
   logic                   ring_w_last;
-  logic                   ring_b_valid;
-  logic                   ring_b_error;
 
   skr_ring_writer #(
       .DESC_EN(DESC_EN)
   ) u_ring_writer (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_rec_valid       (rec_valid),
-      .o_rec_ready       (rec_ready),
-      .i_rec             (rec),
+      .i_slot_req        (slot_req),
+      .o_slot_grant      (slot_grant),
+      .i_rec_valid       (copy_valid),
+      .o_rec_take        (copy_take),
+      .i_beat_valid      (beat_valid),
+      .o_beat_ready      (beat_ready),
+      .i_beat_data       (beat_data),
       .i_ring_base       (cfg.ring_base),
       .i_ring_size       (cfg.ring_size),
       .i_ring_clear      (ring_clear),
@@ -437,12 +537,11 @@ module skr_sift
       .o_wr_index        (wr_index),
       .o_issued_index    (unused_issued_index),
       .o_idle            (ring_idle),
-      .o_job             (rec_job),
       .o_visible         (rec_visible),
       .o_drop_full       (drop_full),
       .o_wr_error        (ring_wr_error),
-      .o_drop_error_count(drop_error_count),
-      .o_drop_error_valid(drop_error_valid),
+      .o_drop_error_count(ring_drop_count),
+      .o_drop_error_valid(ring_drop_valid),
       .o_aw_valid        (ring_aw_valid),
       .i_aw_ready        (ring_aw_ready),
       .o_aw_addr         (ring_aw_addr),
@@ -452,9 +551,35 @@ module skr_sift
       .o_w_data          (ring_w_data),
       .o_w_strb          (ring_w_strb),
       .o_w_last          (ring_w_last),
-      .i_b_valid         (ring_b_valid),
-      .i_b_error         (ring_b_error)
+      .i_b_valid         (rec_b_valid && merge_phase),
+      .i_b_error         (rec_b_error)
   );
+
+  // RECORD WRITE PORT
+  // Staging writes and ring writes never overlap in time either, because the merge
+  // phase begins after every staging response and the next staging phase after
+  // every ring response. They share the arbiter's record port, chosen by the phase.
+  logic                   rec_aw_valid;
+  logic                   rec_aw_ready;
+  addr_t                  rec_aw_addr;
+  logic  [ AXI_LEN_W-1:0] rec_aw_len;
+  logic                   rec_w_valid;
+  logic                   rec_w_ready;
+  logic  [AXI_DATA_W-1:0] rec_w_data;
+  logic  [AXI_STRB_W-1:0] rec_w_strb;
+  logic                   rec_w_last;
+
+  assign rec_aw_valid   = merge_phase ? ring_aw_valid : stage_aw_valid;
+  assign rec_aw_addr    = merge_phase ? ring_aw_addr : stage_aw_addr;
+  assign rec_aw_len     = merge_phase ? ring_aw_len : stage_aw_len;
+  assign rec_w_valid    = merge_phase ? ring_w_valid : stage_w_valid;
+  assign rec_w_data     = merge_phase ? ring_w_data : stage_w_data;
+  assign rec_w_strb     = merge_phase ? ring_w_strb : stage_w_strb;
+  assign rec_w_last     = merge_phase ? ring_w_last : stage_w_last;
+  assign ring_aw_ready  = merge_phase && rec_aw_ready;
+  assign stage_aw_ready = !merge_phase && rec_aw_ready;
+  assign ring_w_ready   = merge_phase && rec_w_ready;
+  assign stage_w_ready  = !merge_phase && rec_w_ready;
 
   // BASE WRITER
   logic                   base_idle;
@@ -512,17 +637,17 @@ module skr_sift
       .i_base_w_last  (base_w_last),
       .o_base_b_valid (base_b_valid),
       .o_base_b_error (base_b_error),
-      .i_ring_aw_valid(ring_aw_valid),
-      .o_ring_aw_ready(ring_aw_ready),
-      .i_ring_aw_addr (ring_aw_addr),
-      .i_ring_aw_len  (ring_aw_len),
-      .i_ring_w_valid (ring_w_valid),
-      .o_ring_w_ready (ring_w_ready),
-      .i_ring_w_data  (ring_w_data),
-      .i_ring_w_strb  (ring_w_strb),
-      .i_ring_w_last  (ring_w_last),
-      .o_ring_b_valid (ring_b_valid),
-      .o_ring_b_error (ring_b_error),
+      .i_ring_aw_valid(rec_aw_valid),
+      .o_ring_aw_ready(rec_aw_ready),
+      .i_ring_aw_addr (rec_aw_addr),
+      .i_ring_aw_len  (rec_aw_len),
+      .i_ring_w_valid (rec_w_valid),
+      .o_ring_w_ready (rec_w_ready),
+      .i_ring_w_data  (rec_w_data),
+      .i_ring_w_strb  (rec_w_strb),
+      .i_ring_w_last  (rec_w_last),
+      .o_ring_b_valid (rec_b_valid),
+      .o_ring_b_error (rec_b_error),
       .o_axi_awvalid  (o_axi_awvalid),
       .i_axi_awready  (i_axi_awready),
       .o_axi_awaddr   (o_axi_awaddr),
@@ -538,7 +663,7 @@ module skr_sift
       .i_axi_bresp    (i_axi_bresp)
   );
 
-  assign wr_error = ring_wr_error || base_wr_error;
+  assign wr_error = ring_wr_error || base_wr_error || stage_wr_error;
 
   assign o_axi_awid = AXI_WRITE_ID;
   assign o_axi_awsize = AXI_SIZE_16B;
@@ -549,10 +674,17 @@ module skr_sift
   assign o_axi_awqos = '0;
 
   // PASS END
-  assign bus_idle = fetch_idle && base_idle && ring_idle;
+  assign bus_idle = fetch_idle && base_idle && ring_idle && merge_idle;
   assign front_idle = filter_idle && detect_idle && !cand_valid && kp_idle;
 
   // COUNTER EVENTS
+  // Records lost to a stop come from the merge (never picked) and from the ring
+  // writer (slots never made visible), both in the clock after the rewind.
+  logic [31:0] drop_error;
+
+  assign drop_error = (merge_drop_valid ? merge_drop_count : '0) +
+      (ring_drop_valid ? ring_drop_count : '0);
+
   always_comb begin
     count_inc = '0;
     count_inc[counter_slot(REG_CNT_CANDIDATES)] = 32'(cand_pulse);
@@ -569,8 +701,10 @@ module skr_sift
     count_inc[counter_slot(REG_CNT_DROP_NO_PEAK)] = 32'(drop_no_peak);
     count_inc[counter_slot(REG_CNT_ORIENTED)] = 32'(oriented);
     count_inc[counter_slot(REG_CNT_DROP_RING_FULL)] = 32'(drop_full);
-    count_inc[counter_slot(REG_CNT_DROP_ERROR)] = drop_error_valid ? drop_error_count : '0;
-    count_inc[counter_slot(REG_CNT_RECORD_JOBS)] = 32'(rec_job);
+    count_inc[counter_slot(REG_CNT_DROP_ERROR)] = drop_error;
+    count_inc[counter_slot(REG_CNT_RECORD_JOBS)] = 32'(record_job);
+    count_inc[counter_slot(REG_CNT_DROP_STAGE)] = drop_stage;
+    count_inc[counter_slot(REG_CNT_MERGE_CYCLES)] = 32'(merge);
     count_inc[counter_slot(REG_CNT_RECORDS)] = 32'(rec_visible);
     count_inc[counter_slot(REG_CNT_CYCLES)] = 32'(busy);
     count_inc[counter_slot(REG_CNT_FRONT_PAIRS)] = 32'(pair_taken);
@@ -608,6 +742,44 @@ module skr_sift
       w_payload
   ))
   else $error("skr_sift: W changed before it was accepted");
+
+  // Record events of the frame, for the counter identity at its end.
+  longint unsigned frame_jobs;
+  longint unsigned frame_records;
+  longint unsigned frame_ring_full;
+  longint unsigned frame_stage;
+  longint unsigned frame_error;
+  logic            done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || frame_begin) begin
+      frame_jobs      <= '0;
+      frame_records   <= '0;
+      frame_ring_full <= '0;
+      frame_stage     <= '0;
+      frame_error     <= '0;
+    end else begin
+      frame_jobs      <= frame_jobs + 64'(record_job);
+      frame_records   <= frame_records + 64'(rec_visible);
+      frame_ring_full <= frame_ring_full + 64'(drop_full);
+      frame_stage     <= frame_stage + 64'(drop_stage);
+      frame_error     <= frame_error + 64'(drop_error);
+    end
+    done_r <= i_rst_n && done;
+  end
+
+  a_record_identity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_r |-> frame_jobs == frame_records + frame_ring_full + frame_stage + frame_error)
+  else
+    $error(
+        "skr_sift: %0d record jobs, but %0d records, %0d ring full, %0d staging and %0d error drops",
+        frame_jobs,
+        frame_records,
+        frame_ring_full,
+        frame_stage,
+        frame_error
+    );
 
   a_no_read_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !busy |-> !o_axi_arvalid)

@@ -85,6 +85,7 @@ module tb_skr_seq;
   logic merge;
   logic merge_phase;
   logic merge_busy;
+  logic stage_full;
 
   skr_seq u_dut (
       .i_clk              (clk),
@@ -133,6 +134,7 @@ module tb_skr_seq;
       .o_merge            (merge),
       .o_merge_phase      (merge_phase),
       .i_merge_busy       (merge_busy),
+      .i_stage_full       (stage_full),
       .i_pair_taken       (pair_taken),
       .o_front_cycles_inc (front_cycles_inc)
   );
@@ -428,7 +430,13 @@ module tb_skr_seq;
     handshake = cmd_valid && cmd_ready;
     cause = '0;
     cause[ERR_ABORTED] = abort;
-    cause[ERR_AXI_READ] = rd_error;
+    if (err_set[ERR_STAGE_FULL] !== stage_full)
+      fail("the staging full flag did not pass to o_err_set");
+    if (stage_full) begin
+      current.allowed[ERR_STAGE_FULL] = 1'b1;
+      closing.allowed[ERR_STAGE_FULL] = 1'b1;
+    end
+    cause[ERR_AXI_READ]  = rd_error;
     cause[ERR_AXI_WRITE] = wr_error;
 
     // Frame begin and the register file's capture
@@ -541,7 +549,8 @@ module tb_skr_seq;
 
     // Passes and merges
     // The clock that starts the next pass is the merge's last one.
-    if (merge && !((merge_open || merge_start) && !stopping)) fail("o_merge high outside a merge phase");
+    if (merge && !((merge_open || merge_start) && !stopping))
+      fail("o_merge high outside a merge phase");
     if (pass_start) begin
       if (!in_frame && !frame_begin) fail("o_pass_start outside a frame");
       else if (stopping) fail("o_pass_start during the stop path");
@@ -837,6 +846,7 @@ module tb_skr_seq;
     end
     if (stopping && now == stop_clock) merge_busy_until = now;
     merge_busy <= now + 1 <= merge_busy_until;
+    stage_full <= in_frame && !stopping && chance(1);
     bus_idle   <= now + 1 > bus_busy_until;
     front_idle <= !front_hold && now + 1 > front_busy_until;
     pair_taken <= !front_idle && chance(40);
@@ -892,6 +902,7 @@ module tb_skr_seq;
     bus_busy_until = 0;
     merge_busy_until = 0;
     merge_busy = 1'b0;
+    stage_full = 1'b0;
     phase_expected = 1'b0;
     front_busy_until = 0;
     front_hold = 1'b0;
