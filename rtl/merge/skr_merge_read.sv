@@ -280,8 +280,8 @@ module skr_merge_read
   logic [OUT_CNT_W-1:0] out_count;
   logic [   USED_W-1:0] ready_r;  // whole records in the beat queue, not yet taken
 
-  assign buf_rd_en = (landed_r != '0) && (32'(out_count) + 32'(rd_pending_r) < OUT_DEPTH);
-  assign out_pop   = o_beat_valid && i_beat_ready;
+  assign buf_rd_en = i_rst_n && (landed_r != '0) && (32'(out_count) + 32'(rd_pending_r) < OUT_DEPTH);
+  assign out_pop = o_beat_valid && i_beat_ready;
 
   skr_fifo #(
       .DEPTH(OUT_DEPTH),
