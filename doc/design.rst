@@ -298,7 +298,7 @@ never offered, because the error raises the stop first.
 Holding a slot only from the read address to the last beat's arrival keeps
 the cost near (L + 9) / 8 clocks a record at a read latency of L. The unit
 testbench measures 10.07 clocks a record at 64 clocks from address to first
-beat (``make perf-merge``).
+beat (``make perf-merge-unit``).
 
 Phases and ports
 ~~~~~~~~~~~~~~~~

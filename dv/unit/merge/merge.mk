@@ -23,7 +23,7 @@ merge_check = grep -q -E "^tb_skr_merge: [1-9][0-9]* passed, 0 failed" $(1) \
   || { tail -30 $(1); echo "test-merge $(2): FAILED, see $(1)"; exit 1; }; \
   grep -h -E "^tb_skr_merge: " $(1) | sed 's/^/$(2): /'
 
-.PHONY: test-merge test-merge-sim test-merge-verilator perf-merge merge-force
+.PHONY: test-merge test-merge-sim test-merge-verilator perf-merge-unit merge-force
 
 test-merge: test-merge-sim test-merge-verilator
 
@@ -53,14 +53,14 @@ $(MERGE_BUILD_DIR)/sim/%.pass: merge-force
 	@touch $@
 
 # The merge's clocks per record on a longer pass, at a mean read latency of 64 clocks.
-perf-merge: merge-force
+perf-merge-unit: merge-force
 	@mkdir -p $(MERGE_BUILD_DIR)/sim
 	@status=0; \
 	$(call sim_run,$(MERGE_LIST),,tb_skr_merge,$(MERGE_SEED),$(call merge_plusargs,0) +perf,$(MERGE_BUILD_DIR)/sim/perf.log) \
 	  || status=$$?; \
 	test $$status -eq 0 || { tail -30 $(MERGE_BUILD_DIR)/sim/perf.log; exit 1; }
 	@grep -h "merge clocks per record" $(MERGE_BUILD_DIR)/sim/perf.log
-	@$(call merge_check,$(MERGE_BUILD_DIR)/sim/perf.log,perf-merge)
+	@$(call merge_check,$(MERGE_BUILD_DIR)/sim/perf.log,perf-merge-unit)
 
 # VERILATOR
 # The run writes its line coverage to coverage.dat in its own folder.
