@@ -333,6 +333,13 @@ module tb_skr_merge #(
     end
   endfunction
 
+  // A hang ends the run at once, since every later frame would wait as long.
+  function automatic void watchdog(string message);
+    fail(message);
+    $display("tb_skr_merge: %0d passed, %0d failed, stopped by the watchdog", passed, failed + 1);
+    $fatal(1, "tb_skr_merge: FAILED");
+  endfunction
+
   // MEMORY SUBORDINATE
   typedef struct {
     longint              addr;
@@ -813,7 +820,7 @@ module tb_skr_merge #(
       else quiet = 0;
     end
     clocks = now - begin_clock - SETTLE;
-    if (quiet < SETTLE) fail("the merge did not end");
+    if (quiet < SETTLE) watchdog("the merge did not end");
   endtask
 
   task automatic settle_idle();
@@ -826,7 +833,7 @@ module tb_skr_merge #(
       if (merge_idle && ring_idle && bus_quiet()) quiet++;
       else quiet = 0;
     end
-    if (quiet < SETTLE) fail("the writers did not go idle");
+    if (quiet < SETTLE) watchdog("the writers did not go idle");
   endtask
 
   // FRAME
