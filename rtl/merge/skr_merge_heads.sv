@@ -114,6 +114,7 @@ module skr_merge_heads
       .WIDTH(DIM_W)
   ) u_keys (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (i_stage || key_read),
       .i_we   (i_stage),
       .i_addr (i_stage ? i_stage_index : next_index),

@@ -232,6 +232,7 @@ module skr_merge_read
       .WIDTH(AXI_DATA_W)
   ) u_buffer (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (buf_rd_en),
       .i_rd_addr(buf_rd_addr_r),
       .o_rd_data(buf_rd_data),
