@@ -31,6 +31,7 @@ include dv/unit/desc/desc.mk
 include dv/unit/seq/seq.mk
 include dv/unit/window/window.mk
 include dv/unit/select/select.mk
+include dv/unit/merge/merge.mk
 include dv/dv.mk
 include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
@@ -38,7 +39,7 @@ include dv/mutants/mutants.mk
 # TESTS
 # Each unit target runs its testbench in the simulator (UNIT-sim) and in Verilator (UNIT-verilator).
 UNIT_TEST_TARGETS := test-fetch test-filter test-detect test-arith test-recip test-refine test-orient \
-  test-desc test-seq test-window test-select
+  test-desc test-seq test-window test-select test-merge
 TEST_TARGETS := $(UNIT_TEST_TARGETS) test-top test-top-verilator
 
 test: $(TEST_TARGETS)
