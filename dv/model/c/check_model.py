@@ -15,7 +15,10 @@ import settings  # noqa: E402
 
 IN_ADDR = 0x1000
 RING_ADDR = 0x1000000
+RING_SIZE = 4096
 BASE_ADDR = 0x2000000
+STAGE_ADDR = 0x3000000
+STAGE_SIZE = 16384
 RECORD_WORDS = 36
 
 failures = []
@@ -32,7 +35,8 @@ def register_writes(width, height, octaves, stripe, contrast, edge=0xA0, budget=
     pitch = (width * (2 if fmt10 else 1) + 15) // 16 * 16
     writes = {0x040: IN_ADDR, 0x044: 0, 0x048: pitch, 0x04C: width | height << 16, 0x050: fmt10,
               0x054: octaves, 0x058: stripe, 0x05C: contrast, 0x060: edge, 0x064: budget,
-              0x068: RING_ADDR, 0x06C: 0, 0x070: 4096}
+              0x068: RING_ADDR, 0x06C: 0, 0x070: RING_SIZE, 0x074: STAGE_ADDR, 0x078: 0,
+              0x07C: STAGE_SIZE}
     for octave in range(1, 4):
         offset = 0x080 + 16 * (octave - 1)
         writes[offset] = BASE_ADDR * octave
@@ -135,7 +139,7 @@ def candidates(images, contrast, stripe):
                     is_min &= centre < other
         hits = (is_max | is_min) & (2 * np.abs(centre) > contrast)
         for y, x in zip(*np.nonzero(hits)):
-            found.append(((x + 5) // stripe, y + 5, x + 5, k, int(centre[y, x])))
+            found.append((y + 5, x + 5, k, (x + 5) // stripe, int(centre[y, x])))
     return sorted(found)
 
 
@@ -162,7 +166,7 @@ def check_front(model, width, height, octaves, stripe, fmt10, seed):
                 if model.lib.skr_model_base(octave, x, y) != previous[2 * y, 2 * x]:
                     check(False, f"{name}: base of octave {octave} at ({x}, {y})")
                     break
-        for stripe_index, y, x, k, d in candidates(images, 200, stripe):
+        for y, x, k, stripe_index, d in candidates(images, 200, stripe):
             fx = (x << octave) << 12
             fy = (y << octave) << 12
             response = (d * 64) & 0xFFFFFF
@@ -197,11 +201,37 @@ def check_config(model):
              ({0x080: BASE_ADDR + 8}, 7), ({0x088: 112}, 7), ({0x054: 1, 0x088: 112}, 0),
              ({0x068: RING_ADDR + 8}, 8), ({0x070: 1}, 9), ({0x400: 0}, 11), ({0x600: 0}, 12),
              ({0x600: 0, 0x054: 1}, 0), ({0x04C: 120, 0x054: 0}, 1)]
+    ring_end = RING_ADDR + RING_SIZE * 144
+    stage_bytes = STAGE_SIZE * 144
+    base_end = BASE_ADDR + 31 * 128 + 128
+    in_end = IN_ADDR + 63 * 128 + 128
+    in8_end = IN_ADDR + 63 * 256 + 128
+    in10_end = IN_ADDR + 63 * 256 + 256
+    cases += [({0x074: STAGE_ADDR + 8}, 13), ({0x07C: 0}, 13), ({0x074: RING_ADDR + 8}, 13),
+              ({0x074: ring_end - 16}, 14), ({0x074: RING_ADDR - 16}, 14), ({0x074: ring_end}, 0),
+              ({0x074: RING_ADDR - stage_bytes}, 0), ({0x074: RING_ADDR - stage_bytes, 0x07C: 0xFFFF}, 0),
+              ({0x074: RING_ADDR - stage_bytes + 16}, 14), ({0x074: RING_ADDR - 16, 0x078: 1, 0x06C: 1}, 14),
+              ({0x074: RING_ADDR - 16, 0x078: 1}, 0),
+              ({0x074: BASE_ADDR + 16}, 15), ({0x074: BASE_ADDR + 16, 0x054: 1}, 0),
+              ({0x074: base_end - 16}, 15), ({0x074: base_end}, 0), ({0x074: BASE_ADDR - stage_bytes}, 0),
+              ({0x074: BASE_ADDR * 3 - 16, 0x054: 4}, 15), ({0x074: BASE_ADDR * 3 - 16, 0x054: 3}, 0),
+              ({0x074: IN_ADDR}, 16), ({0x074: in_end - 16}, 16), ({0x074: in_end}, 0),
+              ({0x048: 256, 0x074: in8_end}, 0), ({0x048: 256, 0x050: 1, 0x074: in8_end}, 16),
+              ({0x048: 256, 0x050: 1, 0x074: in10_end}, 0), ({0x074: IN_ADDR, 0x070: 1}, 9)]
     for change, code in cases:
         writes = dict(base)
         writes.update(change)
         got = model.run(image, writes)
         check(got == code, f"configuration {change}: code {got}, expected {code}")
+
+    # The ranges take the record size of the build.
+    writes = dict(base)
+    writes[0x074] = RING_ADDR + RING_SIZE * 16
+    check(model.run(image, writes, desc_en=0) == 0, "configuration: staging after a ring of 16-byte records")
+    check(model.run(image, writes) == 14, "configuration: the same staging in a ring of 144-byte records")
+    writes[0x07C] = 100
+    writes[0x074] = RING_ADDR - 16 * 100 + 16
+    check(model.run(image, writes, desc_en=0) == 14, "configuration: 16-byte staging reaching the ring")
     check(model.run(image, base) == 0, "configuration: good frame")
     count = model.lib.skr_model_record_count()
     pairs = model.counter(0x13C)
@@ -222,18 +252,56 @@ def check_stripes(model):
         check(model.run(image, writes) == 0, f"stripe {stripe}: run")
         records = model.records()
         sets[stripe] = sorted(tuple(r) for r in records)
-        c = {offset: model.counter(offset) for offset in range(0x100, 0x138, 4)}
+        c = {offset: model.counter(offset) for offset in range(0x100, 0x154, 4)}
         check(c[0x100] == c[0x104] + c[0x108] + c[0x10C] + c[0x110] + c[0x114],
               f"stripe {stripe}: candidate identity")
-        check(c[0x104] == c[0x12C] + c[0x118] + c[0x11C] + c[0x120], f"stripe {stripe}: accepted identity")
-        check(c[0x130] == c[0x134] == len(records) and c[0x124] == 0 and c[0x128] == 0,
-              f"stripe {stripe}: record counters")
-        stripes = [model.lib.skr_model_record_stripe(i) for i in range(len(records))]
+        check(c[0x104] == c[0x12C] + c[0x118] + c[0x11C] + c[0x120] + c[0x14C],
+              f"stripe {stripe}: accepted identity")
+        check(c[0x130] == c[0x134] == len(records) and c[0x124] == 0 and c[0x128] == 0 and c[0x148] == 0
+              and c[0x14C] == 0, f"stripe {stripe}: record counters")
         octaves = [model.lib.skr_model_record_octave(i) for i in range(len(records))]
-        check(list(zip(octaves, stripes)) == sorted(zip(octaves, stripes)), f"stripe {stripe}: stripe order")
+        check(octaves == sorted(octaves), f"stripe {stripe}: octave order")
+        sets[stripe] = [tuple(r) for r in records]
+        if stripe < 512:
+            stripes = {model.lib.skr_model_record_stripe(i) for i in range(len(records))}
+            check(len(stripes) > 1, f"stripe {stripe}: records from several stripes")
     for stripe in sets:
-        check(sets[stripe] == sets[64], f"stripe {stripe}: record set differs from stripe 64")
-    print("stripe widths", sorted(sets), len(sets[64]), "records each")
+        check(sets[stripe] == sets[64], f"stripe {stripe}: records or their order differ from stripe 64")
+    print("stripe widths", sorted(sets), len(sets[64]), "records each, in one order")
+
+
+def check_staging(model, stripe):
+    name = f"staging stripe {stripe}"
+    image = scene(512, 128, 5)
+    writes = register_writes(512, 128, 2, stripe, contrast=100)
+    check(model.run(image, writes) == 0, name + ": run")
+    full = model.records()
+    jobs = [model.lib.skr_model_pass_records(o) for o in range(2)]
+    check(jobs[0] > jobs[1] > 0 and sum(jobs) == len(full), f"{name}: pass records {jobs}")
+    check(model.lib.skr_model_stage_full() == 0, f"{name}: no overflow with a large buffer")
+
+    # The pass that reaches the capacity exactly still merges.
+    writes[0x07C] = jobs[0]
+    model.run(image, writes)
+    check(np.array_equal(model.records(), full) and model.counter(0x148) == 0
+          and model.lib.skr_model_stage_full() == 0, f"{name}: capacity equal to pass 0")
+
+    # One record over the capacity drops the whole of pass 0.
+    writes[0x07C] = jobs[0] - 1
+    model.run(image, writes)
+    got = model.records()
+    check(np.array_equal(got, full[jobs[0]:]), f"{name}: pass 1 alone after the overflow of pass 0")
+    check(model.counter(0x148) == jobs[0] and model.counter(0x130) == sum(jobs)
+          and model.counter(0x134) == jobs[1] and model.lib.skr_model_stage_full() == 1,
+          f"{name}: staging drop counters")
+    stage = [model.lib.skr_model_record_stage_index(i) for i in range(len(got))]
+    check(sorted(stage) == list(range(jobs[1])), f"{name}: pass 1 stages from record 0")
+
+    writes[0x07C] = jobs[1] - 1
+    model.run(image, writes)
+    check(model.lib.skr_model_record_count() == 0 and model.counter(0x148) == sum(jobs),
+          f"{name}: both passes over the capacity")
+    print(f"{name}: passes of {jobs[0]} and {jobs[1]} records, overflow at {jobs[0] - 1} and {jobs[1] - 1}")
 
 
 def check_builds(model):
@@ -690,6 +758,8 @@ def main():
     check_config(model)
     check_units(model)
     check_stripes(model)
+    check_staging(model, 64)
+    check_staging(model, 192)
     check_builds(model)
     check_refiner(model, 11, 2.0, 60, 0xA0)
     check_refiner(model, 5, 3.0, 20, 0x50)

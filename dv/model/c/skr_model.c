@@ -20,10 +20,13 @@
 #define REG_RING_BASE_LO 0x068
 #define REG_RING_BASE_HI 0x06C
 #define REG_RING_SIZE 0x070
+#define REG_STAGE_BASE_LO 0x074
+#define REG_STAGE_BASE_HI 0x078
+#define REG_STAGE_SIZE 0x07C
 #define REG_BASE1_ADDR_LO 0x080
 #define REG_COEF 0x400
 #define REG_COUNTER 0x100
-#define NUM_COUNTERS 18
+#define NUM_COUNTERS 21
 
 enum {
   CNT_CANDIDATES,
@@ -43,7 +46,10 @@ enum {
   CNT_CYCLES,
   CNT_FRONT_PAIRS,
   CNT_FRONT_CYCLES,
-  CNT_KP_CYCLES
+  CNT_KP_CYCLES,
+  CNT_DROP_STAGE,
+  CNT_DROP_KP_STOP,
+  CNT_MERGE_CYCLES
 };
 
 /* FLAGS */
@@ -60,11 +66,18 @@ enum {
 #define FILTER_REACH 15
 #define TAPS 16
 #define RECORD_WORDS 36
+#define RECORD_BYTES 144
+#define HEADER_BYTES 16
+#define STAGE_MAX_RECORDS 16384
 
 typedef struct {
   uint32_t word[RECORD_WORDS];
   int stripe;
   int octave;
+  int x;  /* detected position and level, the merge key */
+  int y;
+  int k;
+  int stage_index;  /* place in the pass's staging order */
 } record_t;
 
 /* MODEL STATE */
@@ -83,6 +96,8 @@ static int record_count;
 static int record_capacity;
 static uint32_t counters[NUM_COUNTERS];
 static int record_words = RECORD_WORDS;
+static int pass_jobs[MAX_OCTAVES];  /* records finished in each pass */
+static int stage_full;
 
 static uint32_t reg(int offset) { return staged[offset >> 2]; }
 
@@ -118,6 +133,8 @@ void skr_model_reset(void) {
   free_octaves();
   record_count = 0;
   memset(counters, 0, sizeof(counters));
+  memset(pass_jobs, 0, sizeof(pass_jobs));
+  stage_full = 0;
 }
 
 /* Stores a write with the field mask of its register. Unmapped and read-only
@@ -159,6 +176,9 @@ void skr_model_reg_write(int offset, int value) {
     case REG_RING_BASE_LO: mask = 0xFFFFFFFFu; break;
     case REG_RING_BASE_HI: mask = 0xFF; break;
     case REG_RING_SIZE: mask = 0xFFFF; break;
+    case REG_STAGE_BASE_LO: mask = 0xFFFFFFFFu; break;
+    case REG_STAGE_BASE_HI: mask = 0xFF; break;
+    case REG_STAGE_SIZE: mask = 0xFFFF; break;
     default: return;
   }
   staged[offset >> 2] = v & mask;
@@ -176,7 +196,17 @@ static int kernel_sum_ok(int bank) {
   return 1;
 }
 
-static int config_check(void) {
+/* Byte ranges [start, end) of the overlap checks, without wrapping. */
+static int overlap(int64_t start_a, int64_t end_a, int64_t start_b, int64_t end_b) {
+  return start_a < end_b && start_b < end_a;
+}
+
+static int64_t stage_capacity(void) {
+  int64_t size = reg(REG_STAGE_SIZE);
+  return size < STAGE_MAX_RECORDS ? size : STAGE_MAX_RECORDS;
+}
+
+static int config_check(int desc_en) {
   int width = (int)(reg(REG_FRAME_SIZE) & 0xFFF);
   int height = (int)(reg(REG_FRAME_SIZE) >> 16 & 0xFFF);
   int fmt10 = (int)(reg(REG_FORMAT) & 1);
@@ -205,6 +235,21 @@ static int config_check(void) {
     return 10;
   if (!kernel_sum_ok(0)) return 11;
   if (noct > 1 && !kernel_sum_ok(1)) return 12;
+
+  /* staging buffer */
+  int64_t record_bytes = desc_en ? RECORD_BYTES : HEADER_BYTES;
+  int64_t stage_base = reg_addr(REG_STAGE_BASE_LO);
+  int64_t stage_end = stage_base + stage_capacity() * record_bytes;
+  if (stage_base % 16 || reg(REG_STAGE_SIZE) < 1) return 13;
+  if (overlap(stage_base, stage_end, ring_base, ring_base + ring_size * record_bytes)) return 14;
+  for (int o = 1; o < noct; o++) {
+    int64_t base = reg_addr(REG_BASE1_ADDR_LO + 16 * (o - 1));
+    int64_t base_pitch = reg(REG_BASE1_ADDR_LO + 16 * (o - 1) + 8);
+    int64_t base_end = base + (int64_t)((height >> o) - 1) * base_pitch + 2 * (int64_t)(width >> o);
+    if (overlap(stage_base, stage_end, base, base_end)) return 15;
+  }
+  int64_t in_end = in_addr + (int64_t)(height - 1) * pitch + (int64_t)width * (fmt10 ? 2 : 1);
+  if (overlap(stage_base, stage_end, in_addr, in_end)) return 16;
   return 0;
 }
 
@@ -330,7 +375,7 @@ static int candidate_at(const skr_octave_t *oct, int k, int x, int y, int contra
 }
 
 /* RECORDS */
-static record_t *new_record(int stripe, int octave) {
+static record_t *new_record(int stripe, int octave, int x, int y, int k) {
   if (record_count == record_capacity) {
     record_capacity = record_capacity ? 2 * record_capacity : 1024;
     records = realloc(records, sizeof(record_t) * (size_t)record_capacity);
@@ -339,6 +384,9 @@ static record_t *new_record(int stripe, int octave) {
   memset(r, 0, sizeof(*r));
   r->stripe = stripe;
   r->octave = octave;
+  r->x = x;
+  r->y = y;
+  r->k = k;
   return r;
 }
 
@@ -427,7 +475,7 @@ static void keypoint_records(const skr_octave_t *oct, const accepted_t *a, int o
               (desc_en ? 0 : FLAG_NO_DESC);
 
   for (int p = 0; p < peaks; p++) {
-    record_t *r = new_record(a->stripe, o);
+    record_t *r = new_record(a->stripe, o, kp->x, kp->y, kp->k);
     pack_header(r, x, y, scale, angles[p], kp->response, o, kp->kf, p, flags);
     if (desc_en) {
       uint8_t desc[SKR_DESC_BYTES];
@@ -435,8 +483,40 @@ static void keypoint_records(const skr_octave_t *oct, const accepted_t *a, int o
       for (int i = 0; i < SKR_DESC_BYTES; i++) r->word[4 + i / 4] |= (uint32_t)desc[i] << (8 * (i % 4));
     }
     count(CNT_RECORD_JOBS);
-    count(CNT_RECORDS);
   }
+}
+
+/* MERGE */
+/* Detected row, column and level, then staging order, which keeps the
+   peaks of one keypoint in ascending order. */
+static int merge_order(const void *a, const void *b) {
+  const record_t *ra = a;
+  const record_t *rb = b;
+  if (ra->y != rb->y) return ra->y < rb->y ? -1 : 1;
+  if (ra->x != rb->x) return ra->x < rb->x ? -1 : 1;
+  if (ra->k != rb->k) return ra->k < rb->k ? -1 : 1;
+  return (ra->stage_index > rb->stage_index) - (ra->stage_index < rb->stage_index);
+}
+
+static void add_count(int index, uint64_t amount) {
+  uint64_t total = counters[index] + amount;
+  counters[index] = total > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)total;
+}
+
+/* Records from first on are the pass's records in staging order. A pass
+   past the staging capacity merges none of them. */
+static void merge_pass(int o, int first) {
+  int jobs = record_count - first;
+  pass_jobs[o] = jobs;
+  if (jobs > stage_capacity()) {
+    add_count(CNT_DROP_STAGE, (uint64_t)jobs);
+    stage_full = 1;
+    record_count = first;
+    return;
+  }
+  for (int i = 0; i < jobs; i++) records[first + i].stage_index = i;
+  qsort(records + first, (size_t)jobs, sizeof(record_t), merge_order);
+  add_count(CNT_RECORDS, (uint64_t)jobs);
 }
 
 /* PASS */
@@ -453,14 +533,13 @@ static void run_pass(int o, int desc_en, int budget) {
   accepted_t *list = NULL;
   int n = 0;
   int capacity = 0;
+  int first = record_count;
 
   for (int j = 0; j < stripes; j++) {
     int x0 = j * stripe_w;
     int xe = x0 + stripe_w < w ? x0 + stripe_w : w;
     int width = xe - x0;
-    uint64_t pairs = (uint64_t)(h + 2 * FILTER_REACH) * (uint64_t)((width + 2 * HALO) / 2);
-    uint64_t total = counters[CNT_FRONT_PAIRS] + pairs;
-    counters[CNT_FRONT_PAIRS] = total > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)total;
+    add_count(CNT_FRONT_PAIRS, (uint64_t)(h + 2 * FILTER_REACH) * (uint64_t)((width + 2 * HALO) / 2));
 
     int xa = x0 < 5 ? 5 : x0;
     int xb = xe > w - 5 ? w - 5 : xe;
@@ -472,13 +551,12 @@ static void run_pass(int o, int desc_en, int budget) {
           int d = skr_dog(oct, k, x, y);
 
           if (candidate_records) {
-            record_t *r = new_record(j, o);
+            record_t *r = new_record(j, o, x, y, k);
             uint32_t px = (uint32_t)(x << o) << 12;
             uint32_t py = (uint32_t)(y << o) << 12;
             pack_header(r, px, py, 0, 0, d * 64, o, k, 0,
                         FLAG_CANDIDATE | (d < 0 ? FLAG_MINIMUM : 0) | (desc_en ? 0 : FLAG_NO_DESC));
             count(CNT_RECORD_JOBS);
-            count(CNT_RECORDS);
             continue;
           }
 
@@ -516,10 +594,11 @@ static void run_pass(int o, int desc_en, int budget) {
       if (list[i].kept) keypoint_records(oct, &list[i], o, desc_en);
   }
   free(list);
+  merge_pass(o, first);
 }
 
 int skr_model_run(int desc_en, int budget_en) {
-  int code = config_check();
+  int code = config_check(desc_en);
   if (code) return code;
 
   int64_t ring_base = reg_addr(REG_RING_BASE_LO);
@@ -535,6 +614,8 @@ int skr_model_run(int desc_en, int budget_en) {
   free_octaves();
   record_count = 0;
   memset(counters, 0, sizeof(counters));
+  memset(pass_jobs, 0, sizeof(pass_jobs));
+  stage_full = 0;
   record_words = desc_en ? RECORD_WORDS : 4;
 
   int width = (int)(reg(REG_FRAME_SIZE) & 0xFFF);
@@ -568,6 +649,16 @@ int skr_model_record_octave(int index) {
   return index >= 0 && index < record_count ? records[index].octave : -1;
 }
 
+int skr_model_record_stage_index(int index) {
+  return index >= 0 && index < record_count ? records[index].stage_index : -1;
+}
+
+int skr_model_pass_records(int octave) {
+  return octave >= 0 && octave < num_octaves ? pass_jobs[octave] : 0;
+}
+
+int skr_model_stage_full(void) { return stage_full; }
+
 int skr_model_counter(int offset) {
   int index = (offset - REG_COUNTER) >> 2;
   if (offset & 3 || index < 0 || index >= NUM_COUNTERS) return 0;
@@ -577,7 +668,8 @@ int skr_model_counter(int offset) {
 int skr_model_counter_known(int offset) {
   int index = (offset - REG_COUNTER) >> 2;
   if (offset & 3 || index < 0 || index >= NUM_COUNTERS) return 0;
-  return index != CNT_CYCLES && index != CNT_FRONT_CYCLES && index != CNT_KP_CYCLES;
+  return index != CNT_CYCLES && index != CNT_FRONT_CYCLES && index != CNT_KP_CYCLES &&
+         index != CNT_MERGE_CYCLES;
 }
 
 int skr_model_gauss(int octave, int scale, int x, int y) {

@@ -28,13 +28,20 @@ void skr_model_set_candidate_records(int enable);
 /* Runs one frame from the staged registers and the shared memory.
    Returns the configuration check code (0 when the frame runs). */
 int skr_model_run(int desc_en, int budget_en);
-/* Expected records in ring order, for a ring that never fills. */
+/* Expected records in ring order, for a ring that never fills. Passes past
+   the staging capacity give none. */
 int skr_model_record_count(void);
 /* 32-bit word w (0..35, or 0..3 without descriptor) of record i */
 int skr_model_record_word(int index, int word);
 /* Stripe and octave in which record i was detected */
 int skr_model_record_stripe(int index);
 int skr_model_record_octave(int index);
+/* Index of record i in the staging buffer of its pass */
+int skr_model_record_stage_index(int index);
+/* Records finished in a pass, merged or not */
+int skr_model_pass_records(int octave);
+/* 1 when a pass exceeded the staging capacity (ERR_INFO.STAGE_FULL) */
+int skr_model_stage_full(void);
 /* Counter register value at its APB offset, for a ring that never fills */
 int skr_model_counter(int offset);
 /* 1 for a counter that the model predicts, 0 for the clock counters */

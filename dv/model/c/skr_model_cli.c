@@ -9,8 +9,10 @@ static const char *const counter_names[] = {
     "CNT_REJ_SINGULAR",    "CNT_REJ_UNSTABLE",   "CNT_DROP_TILE_CAP", "CNT_DROP_BUDGET",
     "CNT_DROP_NO_PEAK",    "CNT_DROP_RING_FULL", "CNT_DROP_ERROR",   "CNT_ORIENTED",
     "CNT_RECORD_JOBS",     "CNT_RECORDS",        "CNT_CYCLES",       "CNT_FRONT_PAIRS",
-    "CNT_FRONT_CYCLES",    "CNT_KP_CYCLES",
+    "CNT_FRONT_CYCLES",    "CNT_KP_CYCLES",      "CNT_DROP_STAGE",   "CNT_DROP_KP_STOP",
+    "CNT_MERGE_CYCLES",
 };
+#define NUM_COUNTERS (int)(sizeof(counter_names) / sizeof(counter_names[0]))
 
 static void usage(void) {
   fprintf(stderr,
@@ -115,7 +117,8 @@ int main(int argc, char **argv) {
     return 1;
   }
   fprintf(text, "CFG_CODE %d\n", code);
-  for (int c = 0; c < 18; c++)
+  fprintf(text, "STAGE_FULL %d\n", skr_model_stage_full());
+  for (int c = 0; c < NUM_COUNTERS; c++)
     if (skr_model_counter_known(0x100 + 4 * c))
       fprintf(text, "%s %u\n", counter_names[c], (uint32_t)skr_model_counter(0x100 + 4 * c));
   fclose(text);
@@ -127,7 +130,8 @@ int main(int argc, char **argv) {
       return 1;
     }
     for (int i = 0; i < skr_model_record_count(); i++)
-      fprintf(info, "%d %d %d\n", i, skr_model_record_octave(i), skr_model_record_stripe(i));
+      fprintf(info, "%d %d %d %d\n", i, skr_model_record_octave(i), skr_model_record_stripe(i),
+              skr_model_record_stage_index(i));
     fclose(info);
   }
   return 0;
