@@ -119,13 +119,8 @@ def candidate_records(octave, contrast):
     return records
 
 
-def stripe_of(x, stripe_w):
-    return x // stripe_w
-
-
-def candidate_order(records, stripe_w):
-    return sorted(records, key=lambda r: (r["octave"], stripe_of(r["x"], stripe_w),
-                                          r["y"], r["x"], r["level"]))
+def candidate_order(records):
+    return sorted(records, key=lambda r: (r["octave"], r["y"], r["x"], r["level"]))
 
 
 # REFINER
@@ -324,9 +319,7 @@ def descriptor(octave, keypoint, angle):
 
 # FRAME
 def run_octave(octave, settings, counters):
-    stripe_w = settings.stripe_w or 1 << 12
-    candidates = sorted(find_candidates(octave, settings.contrast),
-                        key=lambda c: (stripe_of(c[1], stripe_w), c[0], c[1], c[2]))
+    candidates = find_candidates(octave, settings.contrast)
     counters["candidates"] += len(candidates)
     accepted = []
     for candidate in candidates:
@@ -389,7 +382,7 @@ def main():
         records = []
         for octave in build_octaves(pixels, maxval, settings):
             records += candidate_records(octave, settings.contrast)
-        for record in candidate_order(records, settings.stripe_w):
+        for record in candidate_order(records):
             print(f"{record['octave']} {record['level']} {record['x']} {record['y']} "
                   f"{record['response']:.3f}")
         return 0
