@@ -192,6 +192,9 @@ module tb_skr_desc;
     skr_model_reg_write(int'(REG_RING_BASE_LO), int'(RING_ADDR[31:0]));
     skr_model_reg_write(int'(REG_RING_BASE_HI), int'(RING_ADDR[39:32]));
     skr_model_reg_write(int'(REG_RING_SIZE), 65535);
+    skr_model_reg_write(int'(REG_STAGE_BASE_LO), 0);
+    skr_model_reg_write(int'(REG_STAGE_BASE_HI), 'h40);
+    skr_model_reg_write(int'(REG_STAGE_SIZE), 16384);
     code = skr_model_run(1, 1);
     if (code != 0) begin
       fail($sformatf("model refused %0s with configuration code %0d", scene, code));

@@ -410,6 +410,9 @@ module tb_skr_window;
     skr_model_reg_write(int'(REG_RING_BASE_LO), int'(RING_ADDR[31:0]));
     skr_model_reg_write(int'(REG_RING_BASE_HI), int'(RING_ADDR[39:32]));
     skr_model_reg_write(int'(REG_RING_SIZE), 65535);
+    skr_model_reg_write(int'(REG_STAGE_BASE_LO), 0);
+    skr_model_reg_write(int'(REG_STAGE_BASE_HI), 'h40);
+    skr_model_reg_write(int'(REG_STAGE_SIZE), 16384);
     for (int level = 1; level < octaves; level++) begin
       longint base = BASE_ADDR + longint'(level) * 'h100_0000;
       skr_model_reg_write(int'(REG_BASE1_ADDR_LO) + 16 * (level - 1), int'(base[31:0]));
