@@ -279,6 +279,9 @@ def check_staging(model, stripe):
     jobs = [model.lib.skr_model_pass_records(o) for o in range(2)]
     check(jobs[0] > jobs[1] > 0 and sum(jobs) == len(full), f"{name}: pass records {jobs}")
     check(model.lib.skr_model_stage_full() == 0, f"{name}: no overflow with a large buffer")
+    check(model.lib.skr_model_pass_counter(0, 0x130) == jobs[0]
+          and model.lib.skr_model_pass_counter(1, 0x130) == sum(jobs)
+          and model.lib.skr_model_pass_counter(1, 0x100) == model.counter(0x100), f"{name}: pass counters")
 
     # The pass that reaches the capacity exactly still merges.
     writes[0x07C] = jobs[0]

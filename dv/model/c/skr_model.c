@@ -97,6 +97,7 @@ static int record_capacity;
 static uint32_t counters[NUM_COUNTERS];
 static int record_words = RECORD_WORDS;
 static int pass_jobs[MAX_OCTAVES];  /* records finished in each pass */
+static uint32_t pass_counters[MAX_OCTAVES][NUM_COUNTERS];  /* counters at the end of each pass */
 static int stage_full;
 
 static uint32_t reg(int offset) { return staged[offset >> 2]; }
@@ -134,6 +135,7 @@ void skr_model_reset(void) {
   record_count = 0;
   memset(counters, 0, sizeof(counters));
   memset(pass_jobs, 0, sizeof(pass_jobs));
+  memset(pass_counters, 0, sizeof(pass_counters));
   stage_full = 0;
 }
 
@@ -615,6 +617,7 @@ int skr_model_run(int desc_en, int budget_en) {
   record_count = 0;
   memset(counters, 0, sizeof(counters));
   memset(pass_jobs, 0, sizeof(pass_jobs));
+  memset(pass_counters, 0, sizeof(pass_counters));
   stage_full = 0;
   record_words = desc_en ? RECORD_WORDS : 4;
 
@@ -628,6 +631,7 @@ int skr_model_run(int desc_en, int budget_en) {
     build_octave(o, base, width >> o, height >> o);
     free(base);
     run_pass(o, desc_en, budget);
+    memcpy(pass_counters[o], counters, sizeof(counters));
   }
   ring_wr = (int)((ring_wr + (int64_t)record_count) % ring_size);
   return 0;
@@ -658,6 +662,13 @@ int skr_model_pass_records(int octave) {
 }
 
 int skr_model_stage_full(void) { return stage_full; }
+
+int skr_model_pass_counter(int octave, int offset) {
+  int index = (offset - REG_COUNTER) >> 2;
+  if (octave < 0 || octave >= num_octaves || offset & 3 || index < 0 || index >= NUM_COUNTERS)
+    return 0;
+  return (int)pass_counters[octave][index];
+}
 
 int skr_model_counter(int offset) {
   int index = (offset - REG_COUNTER) >> 2;

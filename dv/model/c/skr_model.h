@@ -44,6 +44,8 @@ int skr_model_pass_records(int octave);
 int skr_model_stage_full(void);
 /* Counter register value at its APB offset, for a ring that never fills */
 int skr_model_counter(int offset);
+/* The same at the end of pass o, for a frame stopped in a later pass */
+int skr_model_pass_counter(int octave, int offset);
 /* 1 for a counter that the model predicts, 0 for the clock counters */
 int skr_model_counter_known(int offset);
 /* Scale image sample G_s of octave o at (x, y), in-frame positions */
