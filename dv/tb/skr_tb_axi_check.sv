@@ -43,10 +43,20 @@ module skr_tb_axi_check
     input logic i_quiet    // no request may be issued
 );
 
+  localparam int REGION_NONE = -1;
+  localparam int REGION_RING = 0;  // 1 to 3 are the base buffers of those octaves
+  localparam int REGION_STAGE = 4;
+  localparam int REGION_INPUT = 5;
+
   // WINDOWS OF THE RUNNING FRAME
   bit          windows_on = 0;
   longint      ring_base = 0;
   int          ring_size = 0;
+  longint      stage_base = 0;
+  int          stage_records = 0;  // staging capacity
+  longint      in_addr = 0;
+  longint      in_pitch = 0;
+  int          in_bytes = 1;  // per pixel
   int          record_bytes = REC_BYTES;
   int          octaves = 1;
   int          frame_w = 0;
@@ -54,17 +64,26 @@ module skr_tb_axi_check
   longint      base_addr                                                    [1:3];
   longint      base_pitch                                                   [1:3];
 
+  // PASS AND PHASE
+  // Taken from the read addresses. Stripe reads of the input or of base
+  // buffer o open pass o, and a staging read shows its merge phase.
+  int          pass = 0;
+  bit          merging = 0;
+  int          merges_seen = 0;
+
   int unsigned errors = 0;
   longint      ring_bursts = 0;
   longint      split_records = 0;  // second bursts of records split at 4 KB
   longint      base_bursts = 0;
+  longint      stage_bursts = 0;
+  longint      stage_reads = 0;
   int          reads_outstanding = 0;
   int          most_reads_outstanding = 0;
 
   typedef struct {
     longint addr;
     int     len;
-    int     region;  // 0 ring, o for the base of octave o, -1 none
+    int     region;
   } burst_t;
 
   burst_t                  address_queue    [$];
@@ -80,59 +99,151 @@ module skr_tb_axi_check
   endfunction
 
   // REGIONS
-  function automatic longint base_end(int octave);
-    return base_addr[octave] + (longint'(frame_h >> octave) - 1) * base_pitch[octave] +
-        2 * longint'(frame_w >> octave);
+  // Byte ranges [start, end). A base row holds 2 W_o bytes, and its last
+  // beat may reach past them with those strobes clear.
+  function automatic longint region_start(int region);
+    case (region)
+      REGION_RING:  return ring_base;
+      REGION_STAGE: return stage_base;
+      REGION_INPUT: return in_addr;
+      default:      return base_addr[region];
+    endcase
   endfunction
 
-  function automatic int region_of(longint addr, int len);
-    longint last = addr + 16 * (len + 1) - 1;
-    if (addr >= ring_base && last < ring_base + longint'(ring_size) * record_bytes) return 0;
+  function automatic longint region_end(int region);
+    case (region)
+      REGION_RING:  return ring_base + longint'(ring_size) * record_bytes;
+      REGION_STAGE: return stage_base + longint'(stage_records) * record_bytes;
+      REGION_INPUT: return in_addr + (longint'(frame_h) - 1) * in_pitch + in_bytes * frame_w;
+      default:
+      return base_addr[region] + (longint'(frame_h >> region) - 1) * base_pitch[region] +
+          2 * longint'(frame_w >> region);
+    endcase
+  endfunction
+
+  function automatic string region_name(int region);
+    case (region)
+      REGION_RING:  return "the ring";
+      REGION_STAGE: return "the staging range";
+      REGION_INPUT: return "the input image";
+      REGION_NONE:  return "no region";
+      default:      return $sformatf("the base buffer of octave %0d", region);
+    endcase
+  endfunction
+
+  // The region that holds the first byte of a burst.
+  function automatic int region_at(longint addr, bit reads);
+    if (addr >= ring_base && addr < region_end(REGION_RING)) return REGION_RING;
+    if (addr >= stage_base && addr < region_end(REGION_STAGE)) return REGION_STAGE;
     for (int octave = 1; octave < octaves; octave++)
-    if (addr >= base_addr[octave] && addr < base_end(octave) && last < base_end(octave) + 16)
-      return octave;
-    return -1;
+    if (addr >= base_addr[octave] && addr < region_end(octave)) return octave;
+    if (reads && addr >= in_addr && addr < region_end(REGION_INPUT)) return REGION_INPUT;
+    return REGION_NONE;
   endfunction
 
-  function automatic void check_write_address(burst_t burst);
-    longint offset;
-    longint record;
-    if (!windows_on) return;
-    if (burst.region < 0) begin
+  function automatic void check_record_burst(burst_t burst);
+    longint base = region_start(burst.region);
+    longint offset = burst.addr - base;
+    longint record = offset / record_bytes;
+    if (offset % record_bytes != 0) begin
+      if (burst.addr % AXI_BOUNDARY != 0)
+        fail($sformatf(
+             "burst at 0x%010h starts inside record %0d of %0s",
+             burst.addr,
+             record,
+             region_name(
+                 burst.region
+             )
+             ));
+      else split_records++;
+    end
+    if (burst.addr + 16 * (burst.len + 1) > base + (record + 1) * record_bytes)
       fail($sformatf(
-           "write burst at 0x%010h, %0d beats, outside the ring and base buffers",
+           "burst at 0x%010h, %0d beats, runs past the end of record %0d of %0s",
+           burst.addr,
+           burst.len + 1,
+           record,
+           region_name(
+               burst.region
+           )
+           ));
+  endfunction
+
+  // Every write lies inside the region its first byte is in, and that region
+  // must be the one the pass and phase write: staging or the next base in
+  // the staging phase, the ring in the merge phase.
+  function automatic void check_write_address(burst_t burst);
+    longint last = burst.addr + 16 * (burst.len + 1);
+    longint slack = burst.region >= 1 && burst.region <= 3 ? 16 : 0;
+    if (!windows_on) return;
+    if (burst.region == REGION_NONE) begin
+      fail($sformatf(
+           "write burst at 0x%010h, %0d beats, outside the ring, the staging range and the base buffers",
            burst.addr,
            burst.len + 1
            ));
       return;
     end
-    if (burst.region > 0) begin
-      base_bursts++;
-      return;
-    end
-
-    // record alignment
-    ring_bursts++;
-    offset = burst.addr - ring_base;
-    record = offset / record_bytes;
-    if (offset % record_bytes != 0) begin
-      if (burst.addr % AXI_BOUNDARY != 0)
-        fail($sformatf("ring burst at 0x%010h starts inside record %0d", burst.addr, record));
-      else split_records++;
-    end
-    if (burst.addr + 16 * (burst.len + 1) > ring_base + (record + 1) * record_bytes)
+    if (last > region_end(burst.region) + slack)
       fail($sformatf(
-           "ring burst at 0x%010h, %0d beats, runs past the end of record %0d",
+           "write burst at 0x%010h, %0d beats, runs past the end of %0s",
            burst.addr,
            burst.len + 1,
-           record
+           region_name(
+               burst.region
+           )
            ));
+
+    case (burst.region)
+      REGION_RING: begin
+        ring_bursts++;
+        if (!merging)
+          fail($sformatf("ring write at 0x%010h in the staging phase of pass %0d", burst.addr, pass
+               ));
+        check_record_burst(burst);
+      end
+      REGION_STAGE: begin
+        stage_bursts++;
+        if (merging)
+          fail($sformatf("staging write at 0x%010h in the merge phase of pass %0d", burst.addr, pass
+               ));
+        check_record_burst(burst);
+      end
+      default: begin
+        base_bursts++;
+        if (burst.region != pass + 1 || merging)
+          fail($sformatf(
+               "write to %0s in the %0s phase of pass %0d",
+               region_name(
+                   burst.region
+               ),
+               merging ? "merge" : "staging",
+               pass
+               ));
+      end
+    endcase
+  endfunction
+
+  function automatic void note_read(longint addr);
+    int region;
+    if (!windows_on) return;
+    region = region_at(addr, 1);
+    if (region == REGION_STAGE) begin
+      stage_reads++;
+      if (!merging) merges_seen++;
+      merging = 1;
+    end else if (region == REGION_INPUT || (region >= 1 && region <= 3)) begin
+      if (merging && region != REGION_INPUT && region != pass + 1)
+        fail($sformatf("pass %0d reads %0s after its merge", pass, region_name(region)));
+      pass = region == REGION_INPUT ? 0 : region;
+      merging = 0;
+    end
   endfunction
 
   function automatic void check_write_beat(burst_t burst, int beat, logic [AXI_STRB_W-1:0] strb);
     longint addr = burst.addr + 16 * beat;
-    if (!windows_on || burst.region < 0) return;
-    if (burst.region == 0) begin
+    if (!windows_on || burst.region == REGION_NONE) return;
+    if (burst.region == REGION_RING || burst.region == REGION_STAGE) begin
       if (strb != '1) fail($sformatf("record beat at 0x%010h has strobes 0x%04h", addr, strb));
       return;
     end
@@ -163,7 +274,10 @@ module skr_tb_axi_check
       checked_beat = 0;
       reads_outstanding = 0;
     end else begin
-      if (i_arvalid && i_arready) reads_outstanding++;
+      if (i_arvalid && i_arready) begin
+        reads_outstanding++;
+        note_read(longint'(i_araddr));
+      end
       if (i_rvalid && i_rready && i_rlast) reads_outstanding--;
       if (reads_outstanding > most_reads_outstanding) most_reads_outstanding = reads_outstanding;
       if (reads_outstanding > AXI_MAX_READS)
@@ -173,7 +287,7 @@ module skr_tb_axi_check
       if (i_awvalid && i_awready) begin
         burst.addr = longint'(i_awaddr);
         burst.len = int'(i_awlen);
-        burst.region = region_of(burst.addr, burst.len);
+        burst.region = region_at(burst.addr, 0);
         check_write_address(burst);
         address_queue.push_back(burst);
       end

@@ -76,6 +76,8 @@ module skr_tb_axi_mem
   int unsigned read_errors_sent = 0;
   int unsigned write_errors_sent = 0;
   int unsigned responses_sent = 0;
+  longint read_latency_sum = 0;
+  int unsigned read_latency_picks = 0;
 
   burst_t read_queue[$];
   burst_t write_queue[$];
@@ -104,6 +106,12 @@ module skr_tb_axi_mem
     first_ar_cycle = -1;
     last_r_cycle = -1;
     responses_sent = 0;
+    read_latency_sum = 0;
+    read_latency_picks = 0;
+  endfunction
+
+  function automatic real mean_read_latency();
+    return read_latency_picks == 0 ? 0.0 : real'(read_latency_sum) / read_latency_picks;
   endfunction
 
   always @(posedge i_clk) begin
@@ -137,6 +145,8 @@ module skr_tb_axi_mem
         burst.id   = i_arid;
         burst.due  = cycle + pick(rand_state, traffic.latency_min, traffic.latency_max);
         burst.resp = AXI_RESP_OKAY;
+        read_latency_sum += burst.due - cycle;
+        read_latency_picks++;
         if (read_bursts == read_error_burst || touches(
                 burst.addr, burst.len, read_error_low, read_error_high
             )) begin

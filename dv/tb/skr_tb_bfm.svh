@@ -151,6 +151,7 @@ int          expected_taken = 0;  // next expected record
 bit          skips_allowed = 0;  // records may be missing because the ring filled
 int          records_skipped = 0;
 int          records_taken = 0;
+bit          stage_full_expected = 0;  // a frame of these records overflows staging
 
 task automatic expect_model_records();
   int count = skr_model_record_count();
@@ -159,6 +160,7 @@ task automatic expect_model_records();
     for (int word = 0; word < RECORD_WORDS; word++)
       expected_words.push_back(skr_model_record_word(index, word));
   expected_records += count;
+  if (skr_model_stage_full() != 0) stage_full_expected = 1;
 endtask
 
 function automatic void clear_expected();
@@ -167,6 +169,7 @@ function automatic void clear_expected();
   expected_taken = 0;
   records_skipped = 0;
   records_taken = 0;
+  stage_full_expected = 0;
 endfunction
 
 // 1 when the records from first on repeat those before it.

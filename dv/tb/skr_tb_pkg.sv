@@ -41,7 +41,14 @@ package skr_tb_pkg;
   );
   import "DPI-C" function int skr_model_record_stripe(input int index);
   import "DPI-C" function int skr_model_record_octave(input int index);
+  import "DPI-C" function int skr_model_record_stage_index(input int index);
+  import "DPI-C" function int skr_model_pass_records(input int octave);
+  import "DPI-C" function int skr_model_stage_full();
   import "DPI-C" function int skr_model_counter(input int offset);
+  import "DPI-C" function int skr_model_pass_counter(
+    input int octave,
+    input int offset
+  );
   import "DPI-C" function int skr_model_counter_known(input int offset);
   import "DPI-C" function int skr_model_base(
     input int octave,

@@ -9,6 +9,7 @@ typedef struct {
 } aw_event_t;
 
 aw_event_t aw_log[$];  // AW handshakes
+aw_event_t ar_log[$];  // AR handshakes
 longint apb_edge[int];  // last access phase at each address
 longint irq_rise_edge = -1;
 logic irq_before = 0;
@@ -16,6 +17,8 @@ logic irq_before = 0;
 always @(negedge clk) begin
   if (awvalid === 1'b1 && awready === 1'b1)
     aw_log.push_back('{at_edge: cycle + 1, addr: longint'(awaddr), len: int'(awlen)});
+  if (arvalid === 1'b1 && arready === 1'b1)
+    ar_log.push_back('{at_edge: cycle + 1, addr: longint'(araddr), len: int'(arlen)});
   if (psel === 1'b1 && penable === 1'b1) apb_edge[int'(paddr)] = cycle + 1;
   if (irq === 1'b1 && irq_before !== 1'b1) irq_rise_edge = cycle;
   irq_before = irq;
@@ -24,6 +27,12 @@ end
 // The first AW handshake at an address, or -1.
 function automatic longint aw_edge_at(longint addr);
   foreach (aw_log[index]) if (aw_log[index].addr == addr) return aw_log[index].at_edge;
+  return -1;
+endfunction
+
+// The first AR handshake at an address, or -1.
+function automatic longint ar_edge_at(longint addr);
+  foreach (ar_log[index]) if (ar_log[index].addr == addr) return ar_log[index].at_edge;
   return -1;
 endfunction
 
@@ -43,6 +52,12 @@ function automatic int ring_burst_count(longint base, int size, int first, int c
     bursts += addr / AXI_BOUNDARY != (addr + RECORD_BYTES - 1) / AXI_BOUNDARY ? 2 : 1;
   end
   return bursts;
+endfunction
+
+// Write bursts of the first records of a pass in the staging buffer.
+function automatic int stage_burst_count(int count);
+  longint base = staged_addr(int'(REG_STAGE_BASE_LO));
+  return ring_burst_count(base, count + 1, 0, count);
 endfunction
 
 // Fills ring slots with a pattern that no record carries.
@@ -251,7 +266,8 @@ task automatic hold_last_response(input int count, input string what, output lon
   longint limit;
   u_mem.response_release = 0;
   start_frame();
-  u_mem.response_hold = ring_burst_count(ring_base, ring_size, host_read, count);
+  u_mem.response_hold = stage_burst_count(count) +
+      ring_burst_count(ring_base, ring_size, host_read, count);
   host_on = 1;
   limit = cycle + 10 * front_pairs() + 50_000;
   while (!u_mem.response_waiting && irq !== 1'b1 && cycle < limit) @(posedge clk);
@@ -331,14 +347,15 @@ task automatic test_meet_done();
   check_clean_end(2 * count);
 endtask
 
-// A RING_RD write in the clock of the AW handshake of the last record that
-// fits a ring of 8. The first frame measures that clock from the START
-// write, the second writes RING_RD = 7 in it. The read index before the write
-// lets record 6 in, the one after it would not.
+// A RING_RD write in the clock of the staging read of the last record that
+// fits a ring of 8. The merge takes the record's ring slot when it picks the
+// record, before that read. The first frame measures the clock of the read
+// from the START write, the second writes RING_RD = 7 in it. Record 6 must
+// keep its slot, which it would lose to a decision taken with the new index.
 task automatic test_meet_ring_rd();
   int ring = 8, count, lag;
   longint second_base = RING_ADDR + 40'h10_0000;
-  longint target, issue_edge, slot;
+  longint target, read_edge, slot, stage_record;
   logic [31:0] records, full;
 
   set_traffic("steady");
@@ -348,21 +365,23 @@ task automatic test_meet_ring_rd();
 
   // frame 1: the ring fills at record 6
   expect_model_records();
+  stage_record = staged_addr(int'(REG_STAGE_BASE_LO)) +
+      longint'(skr_model_record_stage_index(ring - 2)) * RECORD_BYTES;
   take_staged_ring();
   arm_checker();
   u_mem.restart_counts();
   apb_write(REG_INT_STATUS, IRQ_DONE);
-  aw_log.delete();
+  ar_log.delete();
   axi_quiet   = 0;
   start_cycle = u_mem.cycle;
   @(negedge clk);
   target = cycle + 6;
   timed_write(REG_CTRL, 1 << CTRL_START, target);
   wait_done("frame 1 in a ring of 8");
-  issue_edge = aw_edge_at(ring_base + longint'(ring - 2) * RECORD_BYTES);
-  check(issue_edge > target, "record 6 written in frame 1");
-  lag = int'(issue_edge - target);
-  $display("%0s: record 6 accepted on AW %0d clocks after the START write", test_name, lag);
+  read_edge = ar_edge_at(stage_record);
+  check(read_edge > target, "record 6 read from staging in frame 1");
+  lag = int'(read_edge - target);
+  $display("%0s: record 6 read from staging %0d clocks after the START write", test_name, lag);
   reg_read(REG_CNT_RECORDS, records);
   reg_read(REG_CNT_DROP_RING_FULL, full);
   check_equal(records, ring - 1, "CNT_RECORDS of frame 1");
@@ -373,7 +392,7 @@ task automatic test_meet_ring_rd();
   host_drain();
   check_equal(records_taken, ring - 1, "records taken in frame 1");
 
-  // frame 2 in another ring of 8, with the write in the handshake clock
+  // frame 2 in another ring of 8, with the write in the clock of that read
   set_ring(second_base, ring);
   clear_expected();
   expect_model_records();
@@ -381,7 +400,7 @@ task automatic test_meet_ring_rd();
   arm_checker();
   u_mem.restart_counts();
   apb_write(REG_INT_STATUS, IRQ_DONE);
-  aw_log.delete();
+  ar_log.delete();
   axi_quiet   = 0;
   start_cycle = u_mem.cycle;
   @(negedge clk);
@@ -393,11 +412,11 @@ task automatic test_meet_ring_rd();
     end
   join_none
   wait_done("frame 2 in a ring of 8");
-  issue_edge = aw_edge_at(ring_base + longint'(ring - 2) * RECORD_BYTES);
+  read_edge = ar_edge_at(stage_record);
   check_equal(apb_edge[int'(REG_RING_RD)], target + lag, "edge of the RING_RD write");
-  check_equal(issue_edge, target + lag, "AW handshake of record 6 against the RING_RD write");
+  check_equal(read_edge, target + lag, "staging read of record 6 against the RING_RD write");
 
-  // Records after 6 see the new read index, which leaves room for more.
+  // Records picked after the write see the new read index.
   reg_read(REG_CNT_RECORDS, records);
   reg_read(REG_CNT_DROP_RING_FULL, full);
   $display("%0s: frame 2 made %0d records visible, %0d dropped for a full ring", test_name,

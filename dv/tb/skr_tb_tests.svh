@@ -4,6 +4,8 @@
 localparam longint IN_ADDR = 40'h12_3450_0000;
 localparam longint RING_ADDR = 40'h3A_0000_0F40;  // record 1 crosses a 4 KB boundary
 localparam longint BASE_ADDR = 40'h50_0000_0000;
+localparam longint STAGE_ADDR = 40'h66_0000_0FA0;  // record 0 crosses a 4 KB boundary
+localparam int STAGE_CAPACITY = 16384;
 
 string cases_dir = "dv/tests/cases";
 bit full_records = 0;
@@ -15,6 +17,7 @@ int frame_stripe = 64;
 bit frame_fmt10 = 0;
 longint base_addr[1:3];
 int base_pitch[1:3];
+int stage_records = STAGE_CAPACITY;  // STAGE_SIZE of the next program_frame
 bit start_held = 0;  // a held start begins when the running frame ends
 longint start_cycle = 0;
 longint done_cycle = 0;
@@ -84,6 +87,8 @@ task automatic program_frame(input string scene, input string settings, input bi
     write_staged(12'(REG_BASE1_PITCH + 16 * (octave - 1)), base_pitch[octave]);
   end
 
+  set_stage(STAGE_ADDR, stage_records);
+
   // A ring sized to the frame needs the model's count first.
   set_ring(RING_ADDR, ring_records > 0 ? ring_records : 65535);
   skr_model_set_candidate_records(full_records ? 0 : 1);
@@ -105,11 +110,29 @@ task automatic set_ring(input longint base, input int records);
   write_staged(REG_RING_SIZE, records);
 endtask
 
+task automatic set_stage(input longint base, input int records);
+  write_staged(REG_STAGE_BASE_LO, base[31:0]);
+  write_staged(REG_STAGE_BASE_HI, 32'(base[39:32]));
+  write_staged(REG_STAGE_SIZE, records);
+endtask
+
+function automatic longint staged_addr(int offset_lo);
+  return {staged_regs[offset_lo+4][7:0], staged_regs[offset_lo]};
+endfunction
+
 // The checker takes its windows from the staged registers.
 function automatic void arm_checker();
+  int size = int'(staged_regs[int'(REG_STAGE_SIZE)][15:0]);
   u_check.windows_on = 1;
   u_check.ring_base = ring_base;
   u_check.ring_size = ring_size;
+  u_check.stage_base = staged_addr(int'(REG_STAGE_BASE_LO));
+  u_check.stage_records = size < STAGE_CAPACITY ? size : STAGE_CAPACITY;
+  u_check.in_addr = staged_addr(int'(REG_IN_ADDR_LO));
+  u_check.in_pitch = staged_regs[int'(REG_IN_PITCH)];
+  u_check.in_bytes = frame_fmt10 ? 2 : 1;
+  u_check.pass = 0;
+  u_check.merging = 0;
   u_check.record_bytes = RECORD_BYTES;
   u_check.octaves = frame_octaves;
   u_check.frame_w = frame_w;
@@ -206,39 +229,44 @@ task automatic clear_interrupts();
 endtask
 
 // COUNTERS
+logic [31:0] last_counters[int];  // as check_counters read them
+
 task automatic check_counters(input bit stopped);
   logic [31:0] value[int];
   logic [31:0] data;
   longint lowest, highest;
   int known = 0;
-  for (int offset = int'(REG_CNT_CANDIDATES); offset <= int'(REG_CNT_KP_CYCLES); offset += 4) begin
+  for (int offset = int'(REG_CNT_CANDIDATES); offset <= int'(REG_CNT_MERGE_CYCLES); offset += 4) begin
     reg_read(12'(offset), data);
     value[offset] = data;
     if (skr_model_counter_known(offset) != 0) known++;
     if (!stopped && skr_model_counter_known(offset) != 0)
       check_equal(data, 32'(skr_model_counter(offset)), $sformatf("counter 0x%03h", offset));
   end
-  check(known == NUM_COUNTERS - 3, $sformatf("the model predicts %0d counters", known));
+  check(known == NUM_COUNTERS - 4, $sformatf("the model predicts %0d counters", known));
+  last_counters = value;
 
-  // identities of a frame that was not stopped
-  if (!stopped && full_records) begin
+  if (!stopped && full_records)
     check_equal(value[int'(REG_CNT_CANDIDATES)],
                 value[int'(REG_CNT_ACCEPTED)] + value[int'(REG_CNT_REJ_CONTRAST)] +
                 value[int'(REG_CNT_REJ_EDGE)] + value[int'(REG_CNT_REJ_SINGULAR)] +
                 value[int'(REG_CNT_REJ_UNSTABLE)],
                 "candidate identity");
-    check_equal(value[int'(REG_CNT_ACCEPTED)],
-                value[int'(REG_CNT_ORIENTED)] + value[int'(REG_CNT_DROP_TILE_CAP)] +
-                value[int'(REG_CNT_DROP_BUDGET)] + value[int'(REG_CNT_DROP_NO_PEAK)],
-                "accepted identity");
-  end
   if (!stopped && !full_records)
     check_equal(value[int'(REG_CNT_RECORD_JOBS)], value[int'(REG_CNT_CANDIDATES)],
                 "CNT_RECORD_JOBS against CNT_CANDIDATES with candidate records");
-  // The record identity holds for a stopped frame too.
+  if (!stopped) check_equal(value[int'(REG_CNT_DROP_KP_STOP)], 0, "CNT_DROP_KP_STOP unstopped");
+
+  // These two hold for a stopped frame too.
+  if (full_records)
+    check_equal(value[int'(REG_CNT_ACCEPTED)],
+                value[int'(REG_CNT_ORIENTED)] + value[int'(REG_CNT_DROP_TILE_CAP)] +
+                value[int'(REG_CNT_DROP_BUDGET)] + value[int'(REG_CNT_DROP_NO_PEAK)] +
+                value[int'(REG_CNT_DROP_KP_STOP)],
+                "accepted identity");
   check_equal(value[int'(REG_CNT_RECORD_JOBS)],
               value[int'(REG_CNT_RECORDS)] + value[int'(REG_CNT_DROP_RING_FULL)] +
-                value[int'(REG_CNT_DROP_ERROR)],
+                value[int'(REG_CNT_DROP_STAGE)] + value[int'(REG_CNT_DROP_ERROR)],
               "record identity");
 
   // The frame begins after the START write and ends before DONE is seen.
@@ -297,9 +325,9 @@ task automatic check_clean_end(input int total_records);
       u_check.most_reads_outstanding);
   check_equal(records_taken, total_records, "records taken by the host");
   check_equal(expected_taken, total_records, "records matched in order");
-  expect_reg(REG_STATUS, 0, 32'h0000_0007, "STATUS idle");
-  expect_reg(REG_INT_STATUS, IRQ_DONE, '1, "INT_STATUS");
-  expect_reg(REG_ERR_INFO, 0, '1, "ERR_INFO");
+  expect_reg(REG_STATUS, 0, 32'h0000_000F, "STATUS idle");
+  expect_reg(REG_INT_STATUS, IRQ_DONE | (stage_full_expected ? IRQ_ERROR : 0), '1, "INT_STATUS");
+  expect_reg(REG_ERR_INFO, stage_full_expected ? 1 << ERR_STAGE_FULL : 0, '1, "ERR_INFO");
   expect_reg(REG_RING_WR, host_read, '1, "RING_WR");
   expect_reg(REG_RING_RD, host_read, '1, "RING_RD");
   check_counters(0);
@@ -411,22 +439,21 @@ endtask
 // Register file, configuration checks and the first frame.
 task automatic test_regs();
   logic [31:0] data;
-  int unsigned build = int'(DESC_EN) | int'(BUDGET_EN) << 1 | int'(VERSION) << 8;
+  int unsigned build = int'(DESC_EN) | int'(BUDGET_EN) << 1 | 2 << 8;
   int count;
   int unmapped[] = '{
       'h01C,
       'h02C,
       'h030,
       'h03C,
-      'h074,
-      'h078,
-      'h07C,
       'h08C,
       'h09C,
       'h0AC,
       'h0B0,
       'h0FC,
-      'h148,
+      'h154,
+      'h158,
+      'h1FC,
       'h200,
       'h3FC,
       'h580,
@@ -435,7 +462,7 @@ task automatic test_regs();
       'h800,
       'hFFC
   };
-  int read_only[] = '{'h000, 'h004, 'h00C, 'h024, 'h100, 'h134, 'h144};
+  int read_only[] = '{'h000, 'h004, 'h00C, 'h024, 'h100, 'h134, 'h144, 'h148, 'h14C, 'h150};
 
   // reset values
   expect_reg(REG_ID, ID_VALUE, '1, "ID");
@@ -448,10 +475,10 @@ task automatic test_regs();
   expect_reg(REG_RING_RD, 0, '1, "RING_RD");
   expect_reg(REG_RING_WR, 0, '1, "RING_WR");
   expect_reg(REG_RING_WATERMARK, 32'hFFFF, '1, "RING_WATERMARK");
-  for (int offset = 'h040; offset <= 'h070; offset += 4) expect_reg(12'(offset), 0, '1, "staged");
+  for (int offset = 'h040; offset <= 'h07C; offset += 4) expect_reg(12'(offset), 0, '1, "staged");
   for (int offset = 'h080; offset <= 'h0A8; offset += 4)
     if (offset % 16 != 12) expect_reg(12'(offset), 0, '1, "base");
-  for (int offset = 'h100; offset <= 'h144; offset += 4) expect_reg(12'(offset), 0, '1, "counter");
+  for (int offset = 'h100; offset <= 'h150; offset += 4) expect_reg(12'(offset), 0, '1, "counter");
   for (int bank = 0; bank < 2; bank++)
     for (int scale = 0; scale < 6; scale++)
       for (int tap = 0; tap < 16; tap++)
@@ -466,6 +493,8 @@ task automatic test_regs();
   expect_reg(12'h088, 0, '1, "next to unmapped writes");
   expect_reg(12'h098, 0, '1, "next to unmapped writes");
   expect_reg(12'h070, 0, '1, "next to unmapped writes");
+  expect_reg(12'h07C, 0, '1, "next to unmapped writes");
+  expect_reg(12'h150, 0, '1, "next to unmapped writes");
   expect_reg(12'h001, ID_VALUE, '1, "ID with address bits 1:0 set");
   expect_reg(12'h007, build, '1, "BUILD with address bits 1:0 set");
 
@@ -478,6 +507,9 @@ task automatic test_regs();
   expect_reg(REG_CNT_CANDIDATES, 0, '1, "counter after a write");
   expect_reg(REG_CNT_RECORDS, 0, '1, "counter after a write");
   expect_reg(REG_CNT_KP_CYCLES, 0, '1, "counter after a write");
+  expect_reg(REG_CNT_DROP_STAGE, 0, '1, "counter after a write");
+  expect_reg(REG_CNT_DROP_KP_STOP, 0, '1, "counter after a write");
+  expect_reg(REG_CNT_MERGE_CYCLES, 0, '1, "counter after a write");
 
   // field widths
   begin
@@ -496,6 +528,9 @@ task automatic test_regs();
         '{'h068, 'hFFFF_FFFF},
         '{'h06C, 'hFF},
         '{'h070, 'hFFFF},
+        '{'h074, 'hFFFF_FFFF},
+        '{'h078, 'hFF},
+        '{'h07C, 'hFFFF},
         '{'h080, 'hFFFF_FFFF},
         '{'h084, 'hFF},
         '{'h088, 'hFF_FFFF},
@@ -565,6 +600,8 @@ task automatic test_regs();
   expect_reg(REG_ERR_INFO, 1 << ERR_RD_INDEX, '1, "ERR_INFO after a W1C of another bit");
   apb_write(REG_ERR_INFO, 1 << ERR_RD_INDEX);
   expect_reg(REG_ERR_INFO, 0, '1, "ERR_INFO after W1C");
+  apb_write(REG_ERR_INFO, 1 << ERR_STAGE_FULL);
+  expect_reg(REG_ERR_INFO, 0, '1, "ERR_INFO.STAGE_FULL after a write of one");
   apb_write(REG_INT_ENABLE, 0);
 
   // configuration checks
@@ -680,8 +717,37 @@ task automatic test_config_codes();
   write_staged(12'('h600 + 'h40 * 2), coef + 2);
   write_staged(REG_OCTAVES, 2);
   refuse_start(12, "bank 1 scale 2 sum + 2 with two octaves");
+  write_staged(12'('h600 + 'h40 * 2), coef);
+  refuse_stage_codes();
+  write_staged(12'('h600 + 'h40 * 2), coef + 2);
   write_staged(REG_OCTAVES, 1);
   // bank 1 stays wrong: a single octave does not check it
+endtask
+
+// One start for each staging check, the legal frame around it.
+task automatic refuse_stage_codes();
+  longint ring_end = RING_ADDR + 64 * RECORD_BYTES;
+  longint in_end = IN_ADDR + 63 * longint'(staged_regs[int'(REG_IN_PITCH)]) + 64;
+  longint base_end = base_addr[1] + 31 * longint'(base_pitch[1]) + 64;
+  write_staged(REG_OCTAVES, 2);
+  write_staged(REG_STAGE_BASE_LO, STAGE_ADDR[31:0] + 8);
+  refuse_start(13, "staging base + 8");
+  write_staged(REG_STAGE_BASE_LO, STAGE_ADDR[31:0]);
+  write_staged(REG_STAGE_SIZE, 0);
+  refuse_start(13, "staging size 0");
+  set_stage(RING_ADDR + 8, 16);
+  refuse_start(13, "staging base unaligned inside the ring");
+  set_stage(ring_end - 16, 16);
+  refuse_start(14, "staging starting in the last beat of the ring");
+  set_stage(RING_ADDR - 16 * RECORD_BYTES + 16, 16);
+  refuse_start(14, "staging ending in the first beat of the ring");
+  set_stage(base_end - 16, 16);
+  refuse_start(15, "staging starting in the last beat of the octave 1 base");
+  set_stage(IN_ADDR, 1);
+  refuse_start(16, "staging at the input address");
+  set_stage(in_end - 16, 1);
+  refuse_start(16, "staging starting in the last beat of the input");
+  set_stage(STAGE_ADDR, STAGE_CAPACITY);
 endtask
 
 task automatic expect_model_records_for_legal();
@@ -822,7 +888,7 @@ task automatic test_reset();
   expect_reg(REG_RING_WATERMARK, 32'hFFFF, '1, "RING_WATERMARK after reset");
   expect_reg(REG_FRAME_SIZE, 0, '1, "FRAME_SIZE after reset");
   expect_reg(REG_COEF, 0, '1, "COEF after reset");
-  for (int offset = 'h100; offset <= 'h144; offset += 4)
+  for (int offset = 'h100; offset <= 'h150; offset += 4)
     expect_reg(12'(offset), 0, '1, "counter after reset");
   repeat (100) @(posedge clk);
 
