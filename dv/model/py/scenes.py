@@ -255,6 +255,7 @@ def scene_list():
     scenes["noise_128x128"] = (smooth_noise(128, 128, np.random.default_rng(13), 2.0), 255)
     scenes["noise10_128x128"] = (smooth_noise(128, 128, np.random.default_rng(14), 1.5), 1023)
     scenes["border_256x64"] = (border_blobs(64, 256, 64), 255)
+    scenes["border_640x64"] = (border_blobs(64, 640, 64), 255)
     scenes["adjacent_128x64"] = (adjacent_pairs(64, 128, standard_kernels()[0]), 255)
     scenes["dense_128x64"] = (dense(64, 128, np.random.default_rng(15)), 255)
 
