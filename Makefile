@@ -9,7 +9,7 @@ export ROOT BUILD
 
 help:
 	@echo "make lint elab test   checks run on every change"
-	@echo "make perf             filter bank throughput on a 1024x256 pass"
+	@echo "make perf             filter bank throughput and merge clocks per record on 1024x256 passes"
 	@echo "make synth-unit       synthesis and timing of the filter bank and detector"
 	@echo "make mutants          one-line RTL faults against their tests"
 	@echo "make check-scales     model scale images against SciPy"
@@ -34,7 +34,7 @@ include dv/mutants/mutants.mk
 
 test: test-fetch test-filter test-detect test-arith test-recip test-refine test-orient test-desc test-seq test-window test-select test-top test-top-verilator
 
-perf: perf-front
+perf: perf-front perf-merge
 
 clean:
 	rm -rf $(BUILD)

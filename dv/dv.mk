@@ -8,10 +8,20 @@ TOP_VERILATOR ?= verilator
 TOP_VERILATOR_COVERAGE ?= verilator_coverage
 TOP_CFLAGS := -O2 -std=c11 -fPIC -I$(ROOT)/dv/model/c
 
-# The same scene at every legal stripe width, each against the model's order for that width.
+# The same scene at every legal stripe width, each against the model's single order.
 TOP_WIDTHS := 64 128 192 256 320 384 448 512
 TOP_WIDTH_TESTS := $(TOP_WIDTHS:%=frame_border_w%)
-$(foreach width,$(TOP_WIDTHS),$(eval TOP_ARGS.frame_border_w$(width) := +TEST=frame +SCENE=border_256x64 +STRIPE=$(width)))
+$(foreach width,$(TOP_WIDTHS),$(eval TOP_ARGS.frame_border_w$(width) := +TEST=frame +SCENE=border_640x64 +STRIPE=$(width)))
+
+# Record merge: stripe widths, staging overflow, ring full, stops in both phases, overlaps.
+TOP_MERGE_STOPS := merge_stop_stage_write merge_stop_stage_write_decerr merge_stop_stage_read \
+  merge_stop_stage_read_decerr merge_stop_ring_write merge_stop_ring_write_decerr \
+  merge_stop_abort_staging merge_stop_abort_merge merge_stop_abort_merge_pass1 \
+  merge_stop_ring_full_abort
+TOP_MERGE_TESTS := frame_widths frame_merge_cloud_1024x256 frame_merge_cloud10_1024x256_octaves2 \
+  frame_merge_mixed_256x256_octaves2 frame_merge_noise10_128x128 frame_merge_header \
+  stage_full_s128 stage_full_s512 ring_full_merge stage_overlap stage_overlap_header \
+  $(TOP_MERGE_STOPS)
 
 # Every test is a name and its plusargs.
 TOP_TESTS := regs staged reset \
@@ -22,7 +32,7 @@ TOP_TESTS := regs staged reset \
   stop_abort stop_abort_held stop_read stop_read_decerr stop_read_id stop_write stop_write_split \
   stop_write_decerr stop_abort_dense abort_mid_record ring_shrink ring_shrink_wait meet_done_w1c \
   meet_ring_rd frame_flat_64x64 frame_dense_budget4 frame_dense1024_budget4 frame_mixed_budget4_octaves2 \
-  $(TOP_WIDTH_TESTS)
+  $(TOP_WIDTH_TESTS) $(TOP_MERGE_TESTS)
 
 TOP_ARGS.regs := +TEST=regs
 TOP_ARGS.staged := +TEST=staged
@@ -72,6 +82,37 @@ TOP_ARGS.frame_mixed_budget4_octaves2 := +TEST=frame +SCENE=mixed_256x256 +SETTI
   +OCTAVES=2 +STRIPE=128
 TOP_ARGS.perf := +TEST=perf
 
+TOP_ARGS.frame_widths := +TEST=widths
+TOP_ARGS.frame_merge_cloud_1024x256 := +TEST=frame +SCENE=cloud_1024x256 +SETTINGS=low_contrast \
+  +OCTAVES=1 +STRIPE=192 +TRAFFIC=harsh
+TOP_ARGS.frame_merge_cloud10_1024x256_octaves2 := +TEST=frame +SCENE=cloud10_1024x256 +FMT10=1 \
+  +SETTINGS=low_contrast +OCTAVES=2 +STRIPE=128
+TOP_ARGS.frame_merge_mixed_256x256_octaves2 := +TEST=frame +SCENE=mixed_256x256 \
+  +SETTINGS=low_contrast +OCTAVES=2 +STRIPE=64 +TRAFFIC=harsh
+TOP_ARGS.frame_merge_noise10_128x128 := +TEST=frame +SCENE=noise10_128x128 +FMT10=1 +STRIPE=64 \
+  +TRAFFIC=harsh
+TOP_ARGS.frame_merge_header := +TEST=frame +SCENE=mixed_256x256 +SETTINGS=low_contrast +OCTAVES=2 \
+  +STRIPE=64
+TOP_PARAMS.frame_merge_header := DESC_EN=0
+TOP_ARGS.stage_full_s128 := +TEST=stage_full +STRIPE=128
+TOP_ARGS.stage_full_s512 := +TEST=stage_full +STRIPE=512 +TRAFFIC=harsh
+TOP_ARGS.ring_full_merge := +TEST=ring_full_merge +RING=64 +HOST_DELAY=400 +HOST_BATCH=8
+TOP_ARGS.stage_overlap := +TEST=stage_overlap
+TOP_ARGS.stage_overlap_header := +TEST=stage_overlap
+TOP_PARAMS.stage_overlap_header := DESC_EN=0
+TOP_ARGS.merge_stop_stage_write := +TEST=merge_stop +STOP=stage_write +PASS=1
+TOP_ARGS.merge_stop_stage_write_decerr := +TEST=merge_stop +STOP=stage_write +RESP=decerr +PASS=0
+TOP_ARGS.merge_stop_stage_read := +TEST=merge_stop +STOP=stage_read +PASS=0
+TOP_ARGS.merge_stop_stage_read_decerr := +TEST=merge_stop +STOP=stage_read +RESP=decerr +PASS=1
+TOP_ARGS.merge_stop_ring_write := +TEST=merge_stop +STOP=ring_write +PASS=1
+TOP_ARGS.merge_stop_ring_write_decerr := +TEST=merge_stop +STOP=ring_write +RESP=decerr +PASS=0
+TOP_ARGS.merge_stop_abort_staging := +TEST=merge_stop +STOP=abort +PHASE=staging +PASS=1
+TOP_ARGS.merge_stop_abort_merge := +TEST=merge_stop +STOP=abort +PHASE=merge +PASS=0
+TOP_ARGS.merge_stop_abort_merge_pass1 := +TEST=merge_stop +STOP=abort +PHASE=merge +PASS=1
+TOP_ARGS.merge_stop_ring_full_abort := +TEST=merge_stop +STOP=abort +PHASE=merge +PASS=0 +RING=16 \
+  +NO_HOST
+TOP_ARGS.perf_merge := +TEST=perf_merge
+
 # Every test expects the full records of the keypoint path.
 top_plusargs = +CASES=$(TOP_CASES) +SEED=$(TOP_SEED) +FULL_RECORDS $(TOP_ARGS.$(1))
 
@@ -89,7 +130,7 @@ top_result = if [ $$status -eq 0 ] && grep -q "^TEST PASSED: " $(2); then \
 top_summary = passed=$$(cat $(1) | grep -c '^PASS'); failed=$$(cat $(1) | grep -c -v '^PASS'); \
   echo "$(2): $$passed passed, $$failed failed"; test $$failed -eq 0 && test $$passed -gt 0
 
-.PHONY: test-top test-top-verilator perf-front
+.PHONY: test-top test-top-verilator perf-front perf-merge
 
 # SIMULATOR
 test-top: $(TOP_TESTS:%=$(TOP_BUILD)/sim/%.result)
@@ -104,6 +145,10 @@ $(TOP_BUILD)/sim/%.result: top-force
 perf-front: $(TOP_BUILD)/sim/perf.result
 	@grep "^perf-front" $(TOP_BUILD)/sim/perf.log
 	@$(call top_summary,$^,perf-front)
+
+perf-merge: $(TOP_BUILD)/sim/perf_merge.result
+	@grep "^perf-merge" $(TOP_BUILD)/sim/perf_merge.log
+	@$(call top_summary,$^,perf-merge)
 
 # VERILATOR
 TOP_VERILATOR_DIR := $(TOP_BUILD)/verilator

@@ -1018,6 +1018,7 @@ task automatic test_stop();
 endtask
 
 `include "skr_tb_ring_tests.svh"
+`include "skr_tb_merge_tests.svh"
 
 // MAIN
 initial begin
@@ -1056,6 +1057,12 @@ initial begin
     "abort_mid_record": test_abort_mid_record();
     "meet_done": test_meet_done();
     "meet_ring_rd": test_meet_ring_rd();
+    "widths": test_widths();
+    "stage_full": test_stage_full();
+    "ring_full_merge": test_ring_full_merge();
+    "merge_stop": test_merge_stop();
+    "stage_overlap": test_stage_overlap();
+    "perf_merge": test_perf_merge();
     default: check(0, {"unknown test ", test_name});
   endcase
   repeat (20) @(posedge clk);
