@@ -65,11 +65,15 @@ module skr_tb_axi_check
   longint      base_pitch                                                   [1:3];
 
   // PASS AND PHASE
-  // Taken from the read addresses. Stripe reads of the input or of base
-  // buffer o open pass o, and a staging read shows its merge phase.
+  // Stripe reads of the input or of base buffer o open pass o, and a
+  // staging read shows that its merge phase has begun. Write responses come
+  // in address order, so the regions of the writes still owed one are known.
   int          pass = 0;
   bit          merging = 0;
+  bit          ring_written = 0;  // in this pass
   int          merges_seen = 0;
+  int          response_regions                                             [  $];
+  int          read_regions                                                 [  $];
 
   int unsigned errors = 0;
   longint      ring_bursts = 0;
@@ -112,7 +116,7 @@ module skr_tb_axi_check
 
   function automatic longint region_end(int region);
     case (region)
-      REGION_RING:  return ring_base + longint'(ring_size) * record_bytes;
+      REGION_RING: return ring_base + longint'(ring_size) * record_bytes;
       REGION_STAGE: return stage_base + longint'(stage_records) * record_bytes;
       REGION_INPUT: return in_addr + (longint'(frame_h) - 1) * in_pitch + in_bytes * frame_w;
       default:
@@ -169,9 +173,16 @@ module skr_tb_axi_check
            ));
   endfunction
 
+  function automatic int owed(int region);
+    int count = 0;
+    foreach (response_regions[index]) if (response_regions[index] == region) count++;
+    return count;
+  endfunction
+
   // Every write lies inside the region its first byte is in, and that region
   // must be the one the pass and phase write: staging or the next base in
-  // the staging phase, the ring in the merge phase.
+  // the staging phase, the ring in the merge phase. The merge begins once
+  // every write of the staging phase has its response.
   function automatic void check_write_address(burst_t burst);
     longint last = burst.addr + 16 * (burst.len + 1);
     longint slack = burst.region >= 1 && burst.region <= 3 ? 16 : 0;
@@ -197,47 +208,84 @@ module skr_tb_axi_check
     case (burst.region)
       REGION_RING: begin
         ring_bursts++;
-        if (!merging)
-          fail($sformatf("ring write at 0x%010h in the staging phase of pass %0d", burst.addr, pass
+        ring_written = 1;
+        if (owed(REGION_STAGE) + owed(pass + 1) > 0)
+          fail($sformatf(
+               "ring write at 0x%010h while %0d staging and base writes of pass %0d wait for responses",
+               burst.addr,
+               owed(
+                   REGION_STAGE
+               ) + owed(
+                   pass + 1
+               ),
+               pass
                ));
         check_record_burst(burst);
       end
       REGION_STAGE: begin
         stage_bursts++;
-        if (merging)
+        if (merging || ring_written || owed(REGION_RING) > 0)
           fail($sformatf("staging write at 0x%010h in the merge phase of pass %0d", burst.addr, pass
                ));
         check_record_burst(burst);
       end
       default: begin
         base_bursts++;
-        if (burst.region != pass + 1 || merging)
+        if (burst.region != pass + 1 || merging || ring_written || owed(REGION_RING) > 0)
           fail($sformatf(
                "write to %0s in the %0s phase of pass %0d",
                region_name(
                    burst.region
                ),
-               merging ? "merge" : "staging",
+               merging || ring_written ? "merge" : "staging",
                pass
                ));
       end
     endcase
   endfunction
 
-  function automatic void note_read(longint addr);
-    int region;
-    if (!windows_on) return;
-    region = region_at(addr, 1);
+  // Stripe reads and staging reads never overlap in time. A stripe read of a
+  // new pass, or of the first pass of a held frame, waits for every response
+  // of the last.
+  function automatic int note_read(longint addr);
+    int region = region_at(addr, 1);
+    int stripe_pass = region == REGION_INPUT ? 0 : region;
+    bit stripe_read = region == REGION_INPUT || (region >= 1 && region <= 3);
+    if (!windows_on) return region;
     if (region == REGION_STAGE) begin
       stage_reads++;
       if (!merging) merges_seen++;
       merging = 1;
-    end else if (region == REGION_INPUT || (region >= 1 && region <= 3)) begin
-      if (merging && region != REGION_INPUT && region != pass + 1)
-        fail($sformatf("pass %0d reads %0s after its merge", pass, region_name(region)));
-      pass = region == REGION_INPUT ? 0 : region;
-      merging = 0;
+      foreach (read_regions[index])
+      if (read_regions[index] == REGION_INPUT || (read_regions[index] >= 1 && read_regions[index] <= 3)) begin
+        fail($sformatf("staging read at 0x%010h while a stripe read is outstanding", addr));
+        break;
+      end
+    end else if (stripe_read) begin
+      foreach (read_regions[index])
+      if (read_regions[index] == REGION_STAGE) begin
+        fail($sformatf("stripe read at 0x%010h while a staging read is outstanding", addr));
+        break;
+      end
+      if (stripe_pass != pass || (region == REGION_INPUT && (merging || ring_written))) begin
+        if (stripe_pass != 0 && stripe_pass != pass + 1)
+          fail($sformatf("pass %0d follows pass %0d", stripe_pass, pass));
+        if (response_regions.size() > 0)
+          fail($sformatf(
+               "pass %0d reads at 0x%010h while %0d writes of pass %0d wait for responses",
+               stripe_pass,
+               addr,
+               response_regions.size(),
+               pass
+               ));
+        pass = stripe_pass;
+        merging = 0;
+        ring_written = 0;
+      end else if (merging || ring_written) begin
+        fail($sformatf("stripe read of pass %0d at 0x%010h after its merge began", pass, addr));
+      end
     end
+    return region;
   endfunction
 
   function automatic void check_write_beat(burst_t burst, int beat, logic [AXI_STRB_W-1:0] strb);
@@ -273,12 +321,18 @@ module skr_tb_axi_check
       w_beat = 0;
       checked_beat = 0;
       reads_outstanding = 0;
+      response_regions.delete();
+      read_regions.delete();
     end else begin
       if (i_arvalid && i_arready) begin
         reads_outstanding++;
-        note_read(longint'(i_araddr));
+        read_regions.push_back(note_read(longint'(i_araddr)));
       end
-      if (i_rvalid && i_rready && i_rlast) reads_outstanding--;
+      if (i_rvalid && i_rready && i_rlast) begin
+        reads_outstanding--;
+        if (read_regions.size() > 0) void'(read_regions.pop_front());
+      end
+      if (i_bvalid && i_bready && response_regions.size() > 0) void'(response_regions.pop_front());
       if (reads_outstanding > most_reads_outstanding) most_reads_outstanding = reads_outstanding;
       if (reads_outstanding > AXI_MAX_READS)
         fail($sformatf("%0d read bursts outstanding", reads_outstanding));
@@ -290,6 +344,7 @@ module skr_tb_axi_check
         burst.region = region_at(burst.addr, 0);
         check_write_address(burst);
         address_queue.push_back(burst);
+        response_regions.push_back(burst.region);
       end
       if (i_wvalid && i_wready) begin
         strobe_queue.push_back(i_wstrb);

@@ -145,7 +145,7 @@ task automatic settings_file(input string path);
 endtask
 
 // EXPECTED RECORDS
-int unsigned expected_words                                                       [$];
+int unsigned expected_words                                                         [$];
 int          expected_records = 0;
 int          expected_taken = 0;  // next expected record
 bit          skips_allowed = 0;  // records may be missing because the ring filled

@@ -1,15 +1,10 @@
 // COVER POINTS OF THE MERGE
 // Each is set by a test once it has seen the event at the ports or in a
-// register read.
+// register read. The cover properties are in the testbench module.
 bit cover_stage_overflow = 0;
 bit cover_ring_full_in_merge = 0;
 bit cover_stop_in_staging = 0;
 bit cover_stop_in_merge = 0;
-
-cover property (@(posedge clk) cover_stage_overflow);
-cover property (@(posedge clk) cover_ring_full_in_merge);
-cover property (@(posedge clk) cover_stop_in_staging);
-cover property (@(posedge clk) cover_stop_in_merge);
 
 // COMMON STEPS
 // Records of the passes before a given one, in the model's last run.
@@ -67,19 +62,19 @@ task automatic test_widths();
     int mismatches = 0;
     program_frame(scene, "one_octave", 0, widths[index], 0, 1, 0, count);
     if (first_count < 0) begin
-      first_count = count;
+      first_count  = count;
       ring_records = count + 1;
       for (int record = 0; record < count; record++)
-        for (int word = 0; word < RECORD_WORDS; word++)
-          first_words.push_back(skr_model_record_word(record, word));
+      for (int word = 0; word < RECORD_WORDS; word++)
+      first_words.push_back(skr_model_record_word(record, word));
     end
     check_equal(count, first_count, $sformatf("model records at width %0d", widths[index]));
     for (int record = 0; record < count && record < first_count; record++)
-      for (int word = 0; word < RECORD_WORDS; word++)
-        if (32'(skr_model_record_word(record, word)) != first_words[record*RECORD_WORDS+word])
-          mismatches++;
-    check(mismatches == 0, $sformatf("model records at width %0d differ from width %0d",
-                                     widths[index], widths[0]));
+    for (int word = 0; word < RECORD_WORDS; word++)
+    if (32'(skr_model_record_word(record, word)) != first_words[record*RECORD_WORDS+word])
+      mismatches++;
+    check(mismatches == 0, $sformatf(
+          "model records at width %0d differ from width %0d", widths[index], widths[0]));
     set_ring(base, ring_records);
     paint_ring(base, ring_records);
     run_clean_frame($sformatf("frame at width %0d", widths[index]), count);
@@ -104,8 +99,8 @@ task automatic test_widths();
                 ));
       end
     end
-    check(mismatches == 0, $sformatf("width %0d: %0d ring beats differ from width %0d",
-                                     widths[index], mismatches, widths[0]));
+    check(mismatches == 0, $sformatf(
+          "width %0d: %0d ring beats differ from width %0d", widths[index], mismatches, widths[0]));
     $display("%0s: width %0d, %0d records, ring at 0x%010h, %0d beats differ from width %0d",
              test_name, widths[index], count, base, mismatches, widths[0]);
   end
@@ -235,21 +230,21 @@ task automatic test_merge_stop();
            skr_model_pass_records(1));
 
   // Records visible at the end, as far as the stop decides them.
-  low_visible = earlier;
+  low_visible  = earlier;
   high_visible = earlier + pass_records;
   case (kind)
     "stage_write": begin
       high_visible = earlier;
-      error_bits = 1 << ERR_AXI_WRITE;
+      error_bits   = 1 << ERR_AXI_WRITE;
     end
     "stage_read": begin
       high_visible = earlier + position;
-      error_bits = 1 << ERR_AXI_READ;
+      error_bits   = 1 << ERR_AXI_READ;
     end
     "ring_write": begin
-      low_visible = earlier + position;
+      low_visible  = earlier + position;
       high_visible = earlier + position;
-      error_bits = 1 << ERR_AXI_WRITE;
+      error_bits   = 1 << ERR_AXI_WRITE;
     end
     default: begin
       if (!merge_stop) high_visible = earlier;
@@ -257,7 +252,7 @@ task automatic test_merge_stop();
     end
   endcase
   if (no_host) begin
-    low_visible = 0;
+    low_visible  = 0;
     high_visible = ring - 1;
   end
 
@@ -294,8 +289,15 @@ task automatic test_merge_stop();
     default: ;
   endcase
   if (kind != "abort")
-    $display("%0s: %0s on bursts touching 0x%010h, merged record %0d of pass %0d, staged as %0d",
-             test_name, response, record_addr, position, pass, stage_index);
+    $display(
+        "%0s: %0s on bursts touching 0x%010h, merged record %0d of pass %0d, staged as %0d",
+        test_name,
+        response,
+        record_addr,
+        position,
+        pass,
+        stage_index
+    );
 
   if (kind == "abort") begin
     if (merge_stop && no_host) begin
@@ -313,10 +315,15 @@ task automatic test_merge_stop();
     end
     reg_read(REG_STATUS, status);
     apb_write(REG_CTRL, 1 << CTRL_ABORT);
-    check(status[STATUS_BUSY] && int'(status[STATUS_OCTAVE_LSB+:2]) == pass &&
-            status[STATUS_MERGE] == merge_stop, $sformatf(
-          "STATUS 0x%08h before the abort, pass %0d in the %0s phase expected", status, pass,
-          merge_stop ? "merge" : "staging"));
+    check(
+        status[STATUS_BUSY] && int'(status[STATUS_OCTAVE_LSB+:2]) == pass &&
+            status[STATUS_MERGE] == merge_stop,
+        $sformatf(
+        "STATUS 0x%08h before the abort, pass %0d in the %0s phase expected",
+        status,
+        pass,
+        merge_stop ? "merge" : "staging"
+        ));
     if (status[STATUS_BUSY]) begin
       if (status[STATUS_MERGE]) cover_stop_in_merge = 1;
       else cover_stop_in_staging = 1;
@@ -327,8 +334,11 @@ task automatic test_merge_stop();
     @(posedge clk);
     check(u_mem.read_errors_sent + u_mem.write_errors_sent > 0, {kind, ": the error was sent"});
     check(u_check.pass == pass && u_check.merging == merge_stop, $sformatf(
-          "%0s error sent in pass %0d, %0s phase", kind, u_check.pass,
-          u_check.merging ? "merge" : "staging"));
+          "%0s error sent in pass %0d, %0s phase",
+          kind,
+          u_check.pass,
+          u_check.merging ? "merge" : "staging"
+          ));
     if (u_check.merging) cover_stop_in_merge = 1;
     else cover_stop_in_staging = 1;
   end
@@ -346,7 +356,8 @@ task automatic test_merge_stop();
   check_counters(1);
   value = last_counters;
   if (!no_host) begin
-    check_equal(value[int'(REG_CNT_RECORDS)], records_taken, "CNT_RECORDS against the records taken");
+    check_equal(value[int'(REG_CNT_RECORDS)], records_taken,
+                "CNT_RECORDS against the records taken");
     check(records_taken >= low_visible && records_taken <= high_visible, $sformatf(
           "%0d records visible, %0d to %0d expected", records_taken, low_visible, high_visible));
     check_equal(value[int'(REG_CNT_DROP_RING_FULL)], 0, "CNT_DROP_RING_FULL");
@@ -364,23 +375,33 @@ task automatic test_merge_stop();
   // The passes before the stopped one ran whole. A merge stop comes after
   // the whole staging phase of its pass, with no keypoint left inside.
   foreach (value[offset]) begin
-    if (skr_model_counter_known(offset) == 0 || offset == int'(REG_CNT_RECORDS) ||
-        offset == int'(REG_CNT_DROP_ERROR) || offset == int'(REG_CNT_DROP_RING_FULL) ||
-        offset == int'(REG_CNT_DROP_KP_STOP))
+    if (skr_model_counter_known(
+            offset
+        ) == 0 || offset == int'(REG_CNT_RECORDS) || offset == int'(REG_CNT_DROP_ERROR) ||
+            offset == int'(REG_CNT_DROP_RING_FULL) || offset == int'(REG_CNT_DROP_KP_STOP))
       continue;
     if (merge_stop)
       check_equal(value[offset], pass_counter(pass, 12'(offset)), $sformatf(
                   "counter 0x%03h after a merge stop", offset));
     else
-      check(value[offset] >= pass_counter(pass - 1, 12'(offset)) &&
-              value[offset] <= pass_counter(pass, 12'(offset)), $sformatf(
-            "counter 0x%03h = %0d outside [%0d, %0d]", offset, value[offset],
-            pass_counter(pass - 1, 12'(offset)), pass_counter(pass, 12'(offset))));
+      check(value[offset] >= pass_counter(pass - 1, 12'(offset)) && value[offset] <= pass_counter(
+            pass, 12'(offset)), $sformatf(
+            "counter 0x%03h = %0d outside [%0d, %0d]",
+            offset,
+            value[offset],
+            pass_counter(
+                pass - 1, 12'(offset)
+            ),
+            pass_counter(
+                pass, 12'(offset)
+            )
+            ));
   end
   if (merge_stop) check_equal(value[int'(REG_CNT_DROP_KP_STOP)], 0, "CNT_DROP_KP_STOP");
-  $display("%0s: %0d records visible, CNT_RECORD_JOBS %0d, CNT_DROP_ERROR %0d, CNT_DROP_KP_STOP %0d",
-           test_name, value[int'(REG_CNT_RECORDS)], value[int'(REG_CNT_RECORD_JOBS)],
-           value[int'(REG_CNT_DROP_ERROR)], value[int'(REG_CNT_DROP_KP_STOP)]);
+  $display(
+      "%0s: %0d records visible, CNT_RECORD_JOBS %0d, CNT_DROP_ERROR %0d, CNT_DROP_KP_STOP %0d",
+      test_name, value[int'(REG_CNT_RECORDS)], value[int'(REG_CNT_RECORD_JOBS)],
+      value[int'(REG_CNT_DROP_ERROR)], value[int'(REG_CNT_DROP_KP_STOP)]);
 
   // a clean frame with the same ring
   u_mem.read_error_low   = 0;
@@ -465,7 +486,7 @@ endfunction
 task automatic test_perf_merge();
   logic [31:0] cycles, jobs, staged_out;
   real per_record;
-  int count;
+  int  count;
   u_mem.traffic = '{ready_percent: 100, latency_min: 32, latency_max: 96, gap_percent: 0};
   program_frame("cloud_1024x256", "low_contrast", 0, 256, 0, 1, 0, count);
   expect_model_records();
@@ -478,13 +499,13 @@ task automatic test_perf_merge();
   reg_read(REG_CNT_MERGE_CYCLES, cycles);
   reg_read(REG_CNT_RECORD_JOBS, jobs);
   reg_read(REG_CNT_DROP_STAGE, staged_out);
-  check(jobs - staged_out >= 100, $sformatf("%0d merged records, too few to measure",
-                                             jobs - staged_out));
+  check(jobs - staged_out >= 100, $sformatf(
+        "%0d merged records, too few to measure", jobs - staged_out));
   check(cycles > 0, "CNT_MERGE_CYCLES counted the merge");
   per_record = jobs == staged_out ? 0.0 : real'(cycles) / real'(jobs - staged_out);
   $display({"perf-merge: c_m = CNT_MERGE_CYCLES / (CNT_RECORD_JOBS - CNT_DROP_STAGE) = ",
             "%0d / %0d = %.2f clocks per merged record at a mean read latency of %.1f clocks"},
-           cycles, jobs - staged_out, per_record, u_mem.mean_read_latency());
+             cycles, jobs - staged_out, per_record, u_mem.mean_read_latency());
   $display("perf-merge: %0d stripes of 256 over a 1024x256 pass, %0d staging reads", 4,
            u_check.stage_reads);
 endtask

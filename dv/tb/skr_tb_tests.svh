@@ -133,6 +133,7 @@ function automatic void arm_checker();
   u_check.in_bytes = frame_fmt10 ? 2 : 1;
   u_check.pass = 0;
   u_check.merging = 0;
+  u_check.ring_written = 0;
   u_check.record_bytes = RECORD_BYTES;
   u_check.octaves = frame_octaves;
   u_check.frame_w = frame_w;
@@ -236,7 +237,9 @@ task automatic check_counters(input bit stopped);
   logic [31:0] data;
   longint lowest, highest;
   int known = 0;
-  for (int offset = int'(REG_CNT_CANDIDATES); offset <= int'(REG_CNT_MERGE_CYCLES); offset += 4) begin
+  for (
+      int offset = int'(REG_CNT_CANDIDATES); offset <= int'(REG_CNT_MERGE_CYCLES); offset += 4
+  ) begin
     reg_read(12'(offset), data);
     value[offset] = data;
     if (skr_model_counter_known(offset) != 0) known++;
