@@ -57,14 +57,13 @@ for none) and the test or run that covers it. A cover entry marked
        writes B then A, w_s = 128 writes A then B, so with one free ring
        slot the two widths keep different records.
      - serious
-     - Records are in raster order within a stripe and stripes go left to
-       right. The set of records, and their order within each stripe, is
-       the same for every legal width. A ring overflow depends on the
-       host's timing in any case. The interface specification states the
-       order.
-     - ``frame_border_w64`` to ``frame_border_w512`` (one scene at every
-       legal width against the model's order) and the
-       model's own check that the record sets agree over widths
+     - Superseded by the record merge (rows 18 to 22). Records of a pass
+       now reach the ring in raster order of their detected rows, so both
+       widths write A before B and keep the same record.
+     - ``frame_widths`` (one scene at every legal width, the rings
+       compared byte for byte), ``frame_border_w64`` to
+       ``frame_border_w512`` against the model's single order, and the
+       model's own check that records and order agree over widths
    * - 5
      - After smoothing h[8] = h[9] = maximum. No bin is a strict maximum,
        so the keypoint is neither written nor counted. An all-equal
@@ -187,3 +186,83 @@ for none) and the test or run that covers it. A cover entry marked
      - ``ring_shrink`` (8,192 to 4,096 records with both indices at 6,432)
        and ``ring_shrink_wait`` (the same start waiting with ``DRAIN_WAIT``
        until the host drains)
+
+Review of the record merge
+--------------------------
+
+Keeping raster order only within a stripe left the ring's contents
+dependent on the stripe width, so the plan was changed to stage each pass's
+records in memory and merge them into raster order of their rows. A
+reviewer who had no part in the change read the requirements and the
+amended plan. Row 4 is superseded by it. The rows below continue the
+numbering of the table above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 18
+     - A 4K frame with the budget off gives 18,000 records in octave 0
+       against a staging capacity of 16,384. Staging fills in stripe 6 at
+       w_s = 512 and in stripe 54 at w_s = 64, so a keypoint at
+       (3480, 1500) is kept at one width and dropped at the other.
+     - serious
+     - Overflow is decided for the pass as a whole. Past the capacity no
+       record of the pass is merged, every one is counted in
+       ``CNT_DROP_STAGE`` and ``ERR_INFO.STAGE_FULL`` is set. The record
+       count of a pass does not depend on w_s.
+     - ``stage_full_s128`` and ``stage_full_s512`` (pass 0 one record over
+       the capacity, pass 1 merged, then a capacity equal to pass 0) and
+       the model check at two widths
+   * - 19
+     - 6,000 records of octave 0 reach a ring of 1,024 within about 66,000
+       clocks, far faster than a host drains them, so about 5,000 are
+       dropped where the stripe-by-stripe design spread them over the
+       pass.
+     - serious
+     - The specification asks for a ring that holds a pass or a host that
+       keeps up, and every drop is counted. The engine still never waits
+       for the host.
+     - ``ring_full_merge`` (a ring of 64 against 766 records and a slow
+       host, the records taken in the model's order and the ring-full
+       drops making up the rest)
+   * - 20
+     - 100 records staged, a ring of 64 and no host reads. 63 are written
+       and 17 dropped for a full ring, then an abort counts the 37 not yet
+       visible as error drops, 117 in all. Keypoints still queued at the
+       abort are counted nowhere.
+     - serious
+     - Every record or keypoint that will not reach the ring is counted
+       once. Ring-full drops are not counted again. Issued records that are
+       not visible, staged records not yet picked and records finished
+       after the stop are error drops, and keypoints still inside the
+       units go to ``CNT_DROP_KP_STOP``.
+     - the ``merge_stop_*`` tests (SLVERR and DECERR on a staging write, a
+       staging read and a ring write, an abort in each phase, an abort
+       after ring-full drops), each checking both identities before a
+       clean frame
+   * - 21
+     - Staged records lie outside the ring, and a staging range placed
+       inside the octave 1 base buffer corrupts pass 1 and its records
+       while every response is OKAY.
+     - serious
+     - A start whose staging range overlaps the ring, a base buffer in use
+       or the input image is refused (codes 14 to 16).
+     - ``stage_overlap`` and ``stage_overlap_header`` (each overlap
+       refused, touching ranges accepted), ``regs``, and the protocol
+       checker's region check of every write in every top-level test
+   * - 22
+     - A copy buffer slot held from its read address to its last W beat
+       gives c_m of at least (L + 18) / 8. With L = 140 the frame estimate
+       is 8,154,364 clocks, over the limit.
+     - minor
+     - A slot is freed once its data has passed to W, so c_m is about
+       max(9, (L + 9) / 8). The budget assumes a mean read latency of 64
+       clocks.
+     - ``make perf`` (c_m on a 1024x256 pass of four stripes at a mean
+       read latency of 64 clocks)

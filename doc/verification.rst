@@ -17,11 +17,24 @@ Environment
   from a fixed seed and can answer a chosen burst with SLVERR or DECERR.
 - A protocol checker with concurrent assertions watches the AXI ports
   (burst length and size, 4 KB boundaries, outstanding reads, handshake
-  stability, ``WLAST``, every write inside the ring or a base buffer).
+  stability, ``WLAST``). It places every write by its address in the ring,
+  the staging range or a base buffer and requires the whole burst to lie in
+  that region. It takes the pass and the phase from the traffic itself: a
+  stripe read of the input or of base buffer o opens pass o, and a staging
+  read shows that the merge has begun. Base writes must go to the buffer of
+  octave o + 1 and staging writes must come before the merge. A ring write
+  must find no staging or base write of its pass still waiting for a
+  response, a new pass must find no write at all waiting, and stripe reads
+  and staging reads must never be outstanding together.
 - An APB4 bus-functional model, and a host model that drains the ring with
   random delays.
+- Every test lends the engine a staging buffer of 16,384 records, placed
+  away from the input, the base buffers and the ring, and starting 96
+  bytes before a 4 KB boundary so that record 0 is split.
 - A scoreboard compares every record the host takes, in order, with the
-  model's records, and every counter at the end of the frame. The model can
+  model's records, and every counter at the end of the frame. The counter
+  identities with ``CNT_DROP_STAGE`` and ``CNT_DROP_KP_STOP`` are checked
+  at the end of every frame, stopped or not. The model can
   also list each detector candidate as a record of its own, with flag bit 0
   set, for checks of the front alone.
 - Every test has a cycle watchdog, runs with assertions on and a fixed
@@ -95,13 +108,47 @@ are not in the build yet.
      - the budget selector on dense tiles and over two octaves, against the
        model
    * - ``frame_border_w64`` to ``frame_border_w512``
-     - one scene at every legal stripe width against the model's order
+     - a 640x64 scene with blobs across every 64-column boundary at each
+       legal stripe width, against the model's single order
+   * - ``frame_widths``
+     - the same scene at all eight widths in one run, each frame in a ring
+       of its own, every ring compared byte for byte with the first,
+       including the free slot
+   * - ``frame_merge_*``
+     - merged frames of several stripes: 8-bit 1024x256 at 192 (narrow last
+       stripe) and 256x256 with two octaves, 10-bit 1024x256 with two
+       octaves and 128x128, under harsh and random traffic, and the build
+       without the descriptor (``frame_merge_header``)
+   * - ``stage_full_s128``, ``stage_full_s512``
+     - a staging capacity one record short of pass 0, which is dropped
+       whole while pass 1 is merged (``STAGE_FULL``, ``CNT_DROP_STAGE``),
+       then a capacity equal to pass 0 with nothing dropped, at two stripe
+       widths
+   * - ``ring_full_merge``
+     - a ring of 64 and a slow host against 766 records. The records taken
+       follow the model's order, and with the ring-full drops they make up
+       the model's count. A drop counted while ``STATUS.MERGE`` is set is
+       required
+   * - ``merge_stop_*``
+     - SLVERR and DECERR on a staging write, a staging read and a ring
+       write, in pass 0 or pass 1, an abort in the staging phase and in
+       the merge phase of each pass, and an abort after ring-full drops
+       with no host. Each checks the flags, the visible records against
+       the bounds the stop allows, the counters of the passes that ran
+       whole against the model, both identities, and a clean frame after
+       it
+   * - ``stage_overlap``, ``stage_overlap_header``
+     - every overlap of the staging range with the ring, a base buffer in
+       use or the input (8-bit and 10-bit sizes) refused with its code.
+       Ranges that only touch, an unused base buffer and a capacity clamped
+       to 16,384 run frames. The second test uses 16-byte records
    * - ``frame_adjacent_128x64_s64``, ``_s128``
      - a maximum and a minimum in one clock, against the model
    * - ``regs``
      - reset values, unmapped addresses, byte lanes of every writable
-       register, read-only writes, W1C, every configuration check code, the
-       read index range
+       register, read-only writes (the counters up to
+       ``CNT_MERGE_CYCLES``), W1C, every configuration check code 1 to 16,
+       the read index range, ``BUILD`` version 2
    * - ``staged``
      - staged registers during a frame, held start and overrun, a new ring
        waiting with ``DRAIN_WAIT``, an abort of a waiting start
@@ -120,12 +167,15 @@ are not in the build yet.
        second burst must still go out
    * - ``meet_done_w1c``, ``meet_ring_rd``
      - a W1C of ``DONE`` in the clock it is set (the bit stays set), and a
-       read-index write in the clock of a record's address handshake. The
-       issue decision itself is internal and cannot be timed from the
-       ports, so the second test only shows the decision is not taken at
-       or after the address handshake
+       read-index write in the clock of a record's staging read. The merge
+       takes the ring slot when it picks the record, which cannot be timed
+       from the ports, so the second test only shows that the decision is
+       not taken at or after the staging read
    * - ``make perf``
-     - pixels per clock of the filter bank over a 1024x256 pass
+     - pixels per clock of the filter bank over a 1024x256 pass, and c_m,
+       ``CNT_MERGE_CYCLES`` / (``CNT_RECORD_JOBS`` - ``CNT_DROP_STAGE``), on
+       a 1024x256 pass of four stripes with memory latency from 32 to 96
+       clocks (64 on average)
    * - planned
      - clocks per keypoint, four octaves and an odd last octave, four
        orientation peaks with the ring one record from full, a register
@@ -142,3 +192,7 @@ Cover points
 - The fetcher underrunning (a bubble in the stream) and the freeze held for
   several clocks.
 - ``DRAIN_WAIT`` set, a held start, a start overrun.
+- A pass that overflows staging (``cover_stage_overflow``).
+- A ring-full drop during a merge (``cover_ring_full_in_merge``).
+- A stop in the staging phase and a stop in the merge phase
+  (``cover_stop_in_staging``, ``cover_stop_in_merge``).
