@@ -369,7 +369,7 @@ task automatic test_merge_stop();
     check_equal(records_taken, value[int'(REG_CNT_RECORDS)], "records taken after the stop");
   end
   check_equal(value[int'(REG_CNT_DROP_STAGE)], 0, "CNT_DROP_STAGE");
-  lost_bound = merge_stop ? 0 : 1;
+  lost_bound = kind == "abort" && merge_stop ? 0 : 1;
   check(value[int'(REG_CNT_DROP_ERROR)] >= lost_bound, "CNT_DROP_ERROR counts the lost records");
 
   // The passes before the stopped one ran whole. A merge stop comes after
