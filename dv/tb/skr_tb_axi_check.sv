@@ -270,7 +270,13 @@ module skr_tb_axi_check
       if (stripe_pass != pass || (region == REGION_INPUT && (merging || ring_written))) begin
         if (stripe_pass != 0 && stripe_pass != pass + 1)
           fail($sformatf("pass %0d follows pass %0d", stripe_pass, pass));
-        if (response_regions.size() > 0)
+        if (response_regions.size() > 0 && stripe_pass == pass)
+          fail($sformatf(
+               "stripe read of pass 0 at 0x%010h after its merge began, %0d writes waiting",
+               addr,
+               response_regions.size()
+               ));
+        else if (response_regions.size() > 0)
           fail($sformatf(
                "pass %0d reads at 0x%010h while %0d writes of pass %0d wait for responses",
                stripe_pass,
