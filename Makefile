@@ -10,7 +10,7 @@ export ROOT BUILD
 help:
 	@echo "make lint elab test   checks run on every change"
 	@echo "make coverage         line, branch and cover point figures of the Verilator runs"
-	@echo "make perf             filter bank throughput on a 1024x256 pass"
+	@echo "make perf             filter bank, keypoint and merge figures on 1024x256 passes"
 	@echo "make synth-unit       synthesis and timing of the filter bank and detector"
 	@echo "make mutants          one-line RTL faults against their tests"
 	@echo "make check-scales     model scale images against SciPy"
@@ -44,7 +44,7 @@ TEST_TARGETS := $(UNIT_TEST_TARGETS) test-top test-top-verilator
 
 test: $(TEST_TARGETS)
 
-perf: perf-front
+perf: perf-front perf-merge
 
 clean:
 	rm -rf $(BUILD)

@@ -5,10 +5,20 @@ TOP_SEED ?= 1
 TOP_LISTS := $(ROOT)/rtl/skr_sift.f $(ROOT)/rtl/macros/macros.f $(ROOT)/dv/tb/tb.f
 TOP_VERILATOR ?= verilator
 
-# The same scene at every legal stripe width, each against the model's order for that width.
+# The same scene at every legal stripe width, each against the model's single order.
 TOP_WIDTHS := 64 128 192 256 320 384 448 512
 TOP_WIDTH_TESTS := $(TOP_WIDTHS:%=frame_border_w%)
-$(foreach width,$(TOP_WIDTHS),$(eval TOP_ARGS.frame_border_w$(width) := +TEST=frame +SCENE=border_256x64 +STRIPE=$(width)))
+$(foreach width,$(TOP_WIDTHS),$(eval TOP_ARGS.frame_border_w$(width) := +TEST=frame +SCENE=border_640x64 +STRIPE=$(width)))
+
+# Record merge: stripe widths, staging overflow, ring full, stops in both phases, overlaps.
+TOP_MERGE_STOPS := merge_stop_stage_write merge_stop_stage_write_decerr merge_stop_stage_read \
+  merge_stop_stage_read_decerr merge_stop_ring_write merge_stop_ring_write_decerr \
+  merge_stop_abort_staging merge_stop_abort_merge merge_stop_abort_merge_pass1 \
+  merge_stop_ring_full_abort
+TOP_MERGE_TESTS := frame_widths frame_merge_cloud_1024x256 frame_merge_cloud10_1024x256_octaves2 \
+  frame_merge_mixed_256x256_octaves2 frame_merge_noise10_128x128 frame_merge_header \
+  stage_full_s128 stage_full_s512 ring_full_merge stage_overlap stage_overlap_header \
+  $(TOP_MERGE_STOPS)
 
 # Every test is a name and its plusargs.
 TOP_TESTS := regs staged reset \
@@ -24,7 +34,8 @@ TOP_TESTS := regs staged reset \
   frame_pyramid_384x216_s64 frame_pyramid_384x216_s256 frame_checker_64x64_octaves4_s64 \
   frame_checker_64x64_octaves4_s512 frame_checker10_128x64_octaves2 frame_checker10_128x64_octaves4 \
   peaks_ring_full_checker peaks_ring_full_blobs budget_off_dense_128x64 budget_off_dense_1024x88 \
-  frame_dense_1024x88_s512 frame_dense_1024x88_s128
+  frame_dense_1024x88_s512 frame_dense_1024x88_s128 \
+  $(TOP_MERGE_TESTS)
 
 TOP_ARGS.regs := +TEST=regs
 TOP_ARGS.staged := +TEST=staged
@@ -117,6 +128,37 @@ TOP_ARGS.perf_kp := +TEST=perf_kp +SCENE=dense_1024x256 +SETTINGS=one_octave +ST
 TOP_ARGS.perf_budget := +TEST=perf_kp +SCENE=dense_1024x256 +SETTINGS=budget4 +OCTAVES=1 \
   +STRIPE=512 +LABEL=perf-budget
 
+TOP_ARGS.frame_widths := +TEST=widths
+TOP_ARGS.frame_merge_cloud_1024x256 := +TEST=frame +SCENE=cloud_1024x256 +SETTINGS=low_contrast \
+  +OCTAVES=1 +STRIPE=192 +TRAFFIC=harsh
+TOP_ARGS.frame_merge_cloud10_1024x256_octaves2 := +TEST=frame +SCENE=cloud10_1024x256 +FMT10=1 \
+  +SETTINGS=low_contrast +OCTAVES=2 +STRIPE=128
+TOP_ARGS.frame_merge_mixed_256x256_octaves2 := +TEST=frame +SCENE=mixed_256x256 \
+  +SETTINGS=low_contrast +OCTAVES=2 +STRIPE=64 +TRAFFIC=harsh
+TOP_ARGS.frame_merge_noise10_128x128 := +TEST=frame +SCENE=noise10_128x128 +FMT10=1 +STRIPE=64 \
+  +TRAFFIC=harsh
+TOP_ARGS.frame_merge_header := +TEST=frame +SCENE=mixed_256x256 +SETTINGS=low_contrast +OCTAVES=2 \
+  +STRIPE=64
+TOP_PARAMS.frame_merge_header := DESC_EN=0
+TOP_ARGS.stage_full_s128 := +TEST=stage_full +STRIPE=128
+TOP_ARGS.stage_full_s512 := +TEST=stage_full +STRIPE=512 +TRAFFIC=harsh
+TOP_ARGS.ring_full_merge := +TEST=ring_full_merge +RING=64 +HOST_DELAY=400 +HOST_BATCH=8
+TOP_ARGS.stage_overlap := +TEST=stage_overlap
+TOP_ARGS.stage_overlap_header := +TEST=stage_overlap
+TOP_PARAMS.stage_overlap_header := DESC_EN=0
+TOP_ARGS.merge_stop_stage_write := +TEST=merge_stop +STOP=stage_write +PASS=1
+TOP_ARGS.merge_stop_stage_write_decerr := +TEST=merge_stop +STOP=stage_write +RESP=decerr +PASS=0
+TOP_ARGS.merge_stop_stage_read := +TEST=merge_stop +STOP=stage_read +PASS=0
+TOP_ARGS.merge_stop_stage_read_decerr := +TEST=merge_stop +STOP=stage_read +RESP=decerr +PASS=1
+TOP_ARGS.merge_stop_ring_write := +TEST=merge_stop +STOP=ring_write +PASS=1
+TOP_ARGS.merge_stop_ring_write_decerr := +TEST=merge_stop +STOP=ring_write +RESP=decerr +PASS=0
+TOP_ARGS.merge_stop_abort_staging := +TEST=merge_stop +STOP=abort +PHASE=staging +PASS=1
+TOP_ARGS.merge_stop_abort_merge := +TEST=merge_stop +STOP=abort +PHASE=merge +PASS=0
+TOP_ARGS.merge_stop_abort_merge_pass1 := +TEST=merge_stop +STOP=abort +PHASE=merge +PASS=1
+TOP_ARGS.merge_stop_ring_full_abort := +TEST=merge_stop +STOP=abort +PHASE=merge +PASS=0 +RING=16 \
+  +NO_HOST
+TOP_ARGS.perf_merge := +TEST=perf_merge
+
 # Every test expects the full records of the keypoint path.
 top_plusargs = +CASES=$(TOP_CASES) +SEED=$(TOP_SEED) +FULL_RECORDS $(TOP_ARGS.$(1))
 
@@ -138,7 +180,7 @@ top_result = if [ $$status -eq 0 ] && grep -q "^TEST PASSED: " $(2); then \
 top_summary = passed=$$(cat $(1) | grep -c '^PASS'); failed=$$(cat $(1) | grep -c -v '^PASS'); \
   echo "$(2): $$passed passed, $$failed failed"; test $$failed -eq 0 && test $$passed -gt 0
 
-.PHONY: test-top test-top-verilator perf-front perf-kp perf-budget accuracy-rtl
+.PHONY: test-top test-top-verilator perf-front perf-kp perf-budget perf-merge accuracy-rtl
 
 # SIMULATOR
 test-top: $(TOP_TESTS:%=$(TOP_BUILD)/sim/%.result)
@@ -187,6 +229,10 @@ $(ACCURACY_RTL_DIR)/%.result: $(MODEL_LIB) top-force
 	@start=$$(date +%s); status=0; rm -f $(@D)/$*.hex; \
 	$(call sim_run,$(TOP_LISTS),$(call top_sim_flags,dump) $(MODEL_SIM_LIB),tb_skr_sift,$(TOP_SEED),$(call accuracy_plusargs,$*),$(@D)/$*.log) || status=$$?; \
 	$(call top_result,$*,$(@D)/$*.log,$@)
+
+perf-merge: $(TOP_BUILD)/sim/perf_merge.result
+	@grep "^perf-merge" $(TOP_BUILD)/sim/perf_merge.log
+	@$(call top_summary,$^,perf-merge)
 
 # VERILATOR
 # One build of default parameters runs every test that needs no other. Each
