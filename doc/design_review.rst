@@ -4,10 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in
 it. They worked concrete cases through it step by step, recomputed its
 budgets and reported only faults they could show. A second reading of the
-plan against the requirements added cases 13 to 17. Each row gives the
+plan against the requirements added cases 13 to 17, and the review of the
+record merge added cases 18 to 22. Each row gives the
 failing case, its severity, the fix now in the specification (or the reason
-for none) and the test or run that covers it. A cover entry marked
-"planned" names a test of the test plan whose unit is not in the build yet.
+for none) and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -27,8 +27,9 @@ for none) and the test or run that covers it. A cover entry marked
        row copied from it, which matches the clamp rule. Every stripe's
        first stored row has an even counter value.
      - ``test-window`` (odd-height stripes of octave 3 of 1024x216, the
-       copied row completing the stripe); planned: an odd last octave at the
-       top level
+       copied row completing the stripe), ``frame_blobs_128x88_octaves4``
+       (16x11 last octave with a keypoint) and ``frame_pyramid_384x216_s64``,
+       ``_s256`` (48x27)
    * - 2
      - 4K octave 2 with w_s = 512. With the stored-row counter running on
        across stripes, 44 rows can cover two tile rows of one stripe and one
@@ -39,8 +40,9 @@ for none) and the test or run that covers it. A cover entry marked
        touch at most three tile rows, 384 entries. An assertion checks the
        bound.
      - the queue-bound assertion of ``skr_kp_queue`` in every top-level
-       test, ``frame_dense1024_budget4``; planned: a short last tile row at a
-       stripe turnaround
+       test, ``frame_dense1024_budget4``, ``frame_dense_1024x88_s512`` and
+       ``_s128`` (dense keypoints across a short last tile row at every
+       stripe turnaround)
    * - 3
      - Budget N = 4 with 32 keypoints per tile. Orientation and descriptor
        work on keypoints that are later discarded cost about 387 clocks
@@ -50,8 +52,8 @@ for none) and the test or run that covers it. A cover entry marked
        the head of the queue until its tile is complete, which the 32-row
        tile allows inside the 80-row window.
      - ``frame_dense_budget4``, ``frame_dense1024_budget4``,
-       ``frame_mixed_budget4_octaves2`` against the model, ``test-select``;
-       planned: clocks per record on a budget-bound scene
+       ``frame_mixed_budget4_octaves2`` against the model, ``test-select``,
+       and ``perf-budget`` (clocks per record on a budget-bound scene)
    * - 4
      - A 128x64 frame with A at (100, 10) and B at (20, 40). w_s = 64
        writes B then A, w_s = 128 writes A then B, so with one free ring
@@ -83,8 +85,9 @@ for none) and the test or run that covers it. A cover entry marked
      - Quads map to bank (qx + 4 qy) mod 16. Reads enable only the banks
        their footprint needs, and writes wait in per-bank queues for banks
        the read leaves idle.
-     - ``test-window`` (0.998 reads a clock with writes streaming);
-       planned: clocks per keypoint on a keypoint-bound pass
+     - ``test-window`` (0.998 reads a clock with writes streaming) and
+       ``perf-kp`` (clocks per record on a keypoint-bound pass while the
+       front streams)
    * - 7
      - A ring of 1,024 ends a frame at index 900, then a ring of 256 is
        staged and started. Every record lands outside the new ring.
@@ -131,7 +134,7 @@ for none) and the test or run that covers it. A cover entry marked
      - The orientation lattice is 11 x 11 (36 read clocks). The design aims
        at 1.98 pixels per clock and 125 clocks per keypoint, 7,996,364
        clocks.
-     - ``make perf`` (filter bank figure); planned: the keypoint figure
+     - ``make perf`` (``perf-front``, ``perf-kp`` and ``perf-merge``)
    * - 12
      - The even-row staging buffer of the window memory (28 Kbit) was
        missing from the memory budget.
@@ -165,8 +168,9 @@ for none) and the test or run that covers it. A cover entry marked
      - serious
      - Each gradient's weight is divided linearly between its two nearest
        bins in the RTL and both models.
-     - ``test-orient`` against the model, which splits every vote;
-       planned: a directed case with gradients on a bin boundary
+     - ``test-orient`` against the model, which splits every vote, with
+       the ``valley_96x96`` keypoints whose every vote lies exactly between
+       two bins
    * - 16
      - The plan did not say whether an abort or an AXI error cancels a held
        start, so a driver freeing its buffers after an abort could see the
