@@ -583,8 +583,9 @@ exactly once:
   records staged in the stopped pass and not yet picked, and records that
   reach the staging writer after the stop, are added to
   ``CNT_DROP_ERROR``, unless the pass has already exceeded the staging
-  capacity, in which case they are counted in ``CNT_DROP_STAGE`` as every
-  record of that pass is;
+  capacity before the stop, in which case they are counted in
+  ``CNT_DROP_STAGE`` as every record of that pass is. Records that reach the
+  staging writer after the stop do not count towards the capacity;
 - records already counted in ``CNT_DROP_RING_FULL`` or ``CNT_DROP_STAGE``
   are not counted again;
 - accepted keypoints still inside the engine (keypoint queue, selector,
