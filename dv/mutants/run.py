@@ -139,7 +139,7 @@ def main():
     parser.add_argument("--ids", default="", help="run only these rows")
     parser.add_argument("--timeout", type=int, default=900, help="seconds for one test run")
     parser.add_argument("--make", default=os.environ.get("MAKE", "make"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="rows run at once")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)), help="rows run at once")
     parser.add_argument("--make-jobs", type=int, default=2, help="jobs of each row's own make")
     parser.add_argument("--passed", default="",
                         help="tests that have just passed on this tree, which need no baseline run")
