@@ -143,7 +143,13 @@ def main():
     for (name, kind, line, column, comment, span, bin_name, hierarchy), count in points.items():
         if kind in COVER_TYPES:
             if name.startswith(COVER_FOLDERS):
-                label = hierarchy if kind == "covergroup" else f"{hierarchy.rsplit('.', 1)[-1]}"
+                # An unnamed cover property is known by its place.
+                if kind == "covergroup":
+                    label = hierarchy
+                elif comment and comment != "cover":
+                    label = comment
+                else:
+                    label = f"{os.path.basename(name)}:{line}"
                 covers[(name, line, label)] = covers.get((name, line, label), 0) + count
             continue
         if kind not in LINE_TYPES or not name.startswith("rtl/"):
@@ -209,7 +215,8 @@ def main():
         fail("no cover point in the coverage data")
     missed = []
     for (name, line, label), count in sorted(covers.items()):
-        print(f"cover {label} ({os.path.basename(name)}:{line}): {count}")
+        place = f"{os.path.basename(name)}:{line}"
+        print(f"cover {label}{'' if label == place else f' ({place})'}: {count}")
         if count == 0:
             missed.append(label)
 

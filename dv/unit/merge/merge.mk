@@ -1,8 +1,8 @@
 # RECORD MERGE UNIT TEST
 # From the repository root: make -f dv/unit/merge/merge.mk test-merge
 
-ifndef sim_run
-include tools/sim.mk
+ifndef UNIT_BUILD
+include dv/unit/common/unit.mk
 endif
 
 MERGE_UNIT_DIR := dv/unit/merge
@@ -10,8 +10,6 @@ MERGE_BUILD_DIR ?= $(or $(BUILD),build)/unit/merge
 MERGE_SEED ?= 1
 MERGE_FRAMES ?= 150
 MERGE_LIST := $(MERGE_UNIT_DIR)/tb_skr_merge.f
-MERGE_VERILATOR ?= verilator
-MERGE_VERILATOR_COVERAGE ?= verilator_coverage
 MERGE_VERILATOR_DIR := $(MERGE_BUILD_DIR)/verilator
 MERGE_RTL := rtl/pkg/skr_pkg.sv rtl/fetch/skr_axi_wr_arb.sv rtl/fetch/skr_ring_writer.sv \
   $(wildcard rtl/common/*.sv rtl/merge/*.sv rtl/merge/merge.f)
@@ -22,6 +20,9 @@ merge_plusargs = +seed=$(MERGE_SEED) +frames=$(1)
 merge_check = grep -q -E "^tb_skr_merge: [1-9][0-9]* passed, 0 failed" $(1) \
   || { tail -30 $(1); echo "test-merge $(2): FAILED, see $(1)"; exit 1; }; \
   grep -h -E "^tb_skr_merge: " $(1) | sed 's/^/$(2): /'
+
+UNIT_COVERAGE += $(UNIT_COVERAGE_DIR)/merge.dat
+UNIT_VERILATOR_TARGETS += test-merge-verilator
 
 .PHONY: test-merge test-merge-sim test-merge-verilator perf-merge-unit merge-force
 
@@ -63,29 +64,22 @@ perf-merge-unit: merge-force
 	@$(call merge_check,$(MERGE_BUILD_DIR)/sim/perf.log,perf-merge-unit)
 
 # VERILATOR
-# The run writes its line coverage to coverage.dat in its own folder.
 $(MERGE_VERILATOR_DIR)/obj/Vtb_skr_merge: $(MERGE_RTL) $(MERGE_TB)
 	@mkdir -p $(@D)
 	@echo "building the Verilator model of tb_skr_merge"
-	@$(MERGE_VERILATOR) --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	@$(UNIT_VERILATOR) $(UNIT_VERILATOR_FLAGS) \
 	  --top-module tb_skr_merge --Mdir $(@D) -o Vtb_skr_merge -F $(MERGE_LIST) \
 	  > $(MERGE_VERILATOR_DIR)/build.log 2>&1 || { tail -30 $(MERGE_VERILATOR_DIR)/build.log; exit 1; }
 
 test-merge-verilator: $(MERGE_VERILATOR_DIR)/obj/Vtb_skr_merge
+	@mkdir -p $(UNIT_COVERAGE_DIR)
 	@start=$$(date +%s); status=0; \
-	rm -f $(MERGE_VERILATOR_DIR)/coverage.dat; \
+	rm -f $(UNIT_COVERAGE_DIR)/merge.dat; \
 	$< +verilator+seed+$(MERGE_SEED) +verilator+rand+reset+2 \
-	  +verilator+coverage+file+$(MERGE_VERILATOR_DIR)/coverage.dat $(call merge_plusargs,$(MERGE_FRAMES)) \
+	  $(call unit_coverage_file,merge) $(call merge_plusargs,$(MERGE_FRAMES)) \
 	  > $(MERGE_VERILATOR_DIR)/run.log 2>&1 || status=$$?; \
 	echo "test-merge-verilator: exit $$status after $$(( $$(date +%s) - start ))s"; \
 	test $$status -eq 0 || { tail -30 $(MERGE_VERILATOR_DIR)/run.log; exit 1; }
 	@$(call merge_check,$(MERGE_VERILATOR_DIR)/run.log,verilator)
-	@$(MERGE_VERILATOR_COVERAGE) --annotate $(MERGE_VERILATOR_DIR)/annotated --annotate-all --annotate-min 1 \
-	  $(MERGE_VERILATOR_DIR)/coverage.dat > $(MERGE_VERILATOR_DIR)/coverage.txt 2>&1 \
-	  || { tail -5 $(MERGE_VERILATOR_DIR)/coverage.txt; echo "test-merge-verilator: coverage FAILED"; exit 1; }; \
-	for file in $(MERGE_VERILATOR_DIR)/annotated/skr_merge*.sv $(MERGE_VERILATOR_DIR)/annotated/skr_stage_write.sv \
-	    $(MERGE_VERILATOR_DIR)/annotated/skr_ring_writer.sv; do \
-	  echo "line coverage $$(basename $$file): $$(grep -c '^%' $$file) lines with a point never reached"; \
-	done
 
 merge-force:
