@@ -57,7 +57,7 @@ test-arith-verilator: $(ARITH_TESTS:%=$(ARITH_VERILATOR_DIR)/%.result)
 	@$(call arith_summary,$^,test-arith-verilator)
 
 $(ARITH_VERILATOR_DIR)/%/sim: $(MODEL_ARCHIVE) $(ARITH_BUILD)/tables.f \
-    $(wildcard $(ARITH_TABLES)) $(ARITH_RTL) $(ARITH_UNIT_DIR)/tb_skr_%.sv $(ARITH_UNIT_DIR)/tb_skr_%.f
+    $(wildcard $(ARITH_TABLES)) $(ARITH_RTL) $(UNIT_PKG) $(ARITH_UNIT_DIR)/tb_skr_%.sv $(ARITH_UNIT_DIR)/tb_skr_%.f
 	@mkdir -p $(@D)
 	$(UNIT_VERILATOR) $(UNIT_VERILATOR_FLAGS) \
 	  --top-module tb_skr_$* --Mdir $(@D) -o sim $(foreach list,$(call ARITH_LISTS,$*),-F $(list)) \

@@ -1,12 +1,7 @@
 // Unit testbench of skr_cordic_rotate against the C model.
 module tb_skr_cordic_rotate;
   import skr_arith_pkg::*;
-
-  import "DPI-C" function void skr_model_cordic_rotate(
-    input  int angle,
-    output int cs,
-    output int sn
-  );
+  import skr_unit_pkg::*;
 
   localparam int unsigned LANES = 4;
   localparam int unsigned TAG_W = 8;

@@ -1,1 +1,3 @@
+../../../rtl/pkg/skr_pkg.sv
+../common/skr_unit_pkg.sv
 tb_skr_cordic_vector.sv

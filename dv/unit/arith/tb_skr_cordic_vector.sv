@@ -1,13 +1,7 @@
 // Unit testbench of skr_cordic_vector against the C model.
 module tb_skr_cordic_vector;
   import skr_arith_pkg::*;
-
-  import "DPI-C" function void skr_model_cordic_vector(
-    input  int du,
-    input  int dv,
-    output int magnitude,
-    output int angle
-  );
+  import skr_unit_pkg::*;
 
   localparam int unsigned LANES = 4;
   localparam int unsigned TAG_W = 8;

@@ -1,12 +1,7 @@
 // Unit testbench of skr_rsqrt against the C model.
 module tb_skr_rsqrt;
   import skr_arith_pkg::*;
-
-  import "DPI-C" function void skr_model_rsqrt(
-    input longint a,
-    output int y,
-    output int q
-  );
+  import skr_unit_pkg::*;
 
   localparam int unsigned TAG_W = 8;
   localparam int unsigned M_LSB = 22;

@@ -8,6 +8,7 @@ endif
 
 UNIT_BUILD := $(abspath $(or $(BUILD),build))
 UNIT_COMMON_DIR := dv/unit/common
+UNIT_PKG := $(UNIT_COMMON_DIR)/skr_unit_pkg.sv
 
 # VERILATOR
 # Unit runs take seconds and their C++ takes minutes, so the hot code is built

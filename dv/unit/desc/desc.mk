@@ -61,7 +61,7 @@ $(DESC_BUILD)/sim/%.pass: $(DESC_BUILD)/packages.f $(MODEL_LIB) desc-force
 DESC_VERILATOR_DIR := $(DESC_BUILD)/verilator
 
 $(DESC_VERILATOR_DIR)/obj/Vtb_skr_desc: $(MODEL_ARCHIVE) $(DESC_BUILD)/packages.f \
-    $(DESC_RTL) $(DESC_UNIT_DIR)/tb_skr_desc.sv $(DESC_UNIT_DIR)/tb_skr_desc.f
+    $(DESC_RTL) $(UNIT_PKG) $(DESC_UNIT_DIR)/tb_skr_desc.sv $(DESC_UNIT_DIR)/tb_skr_desc.f
 	@mkdir -p $(@D)
 	@echo "building the Verilator model of tb_skr_desc"
 	@$(UNIT_VERILATOR) $(UNIT_VERILATOR_FLAGS) \

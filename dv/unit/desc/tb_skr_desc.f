@@ -1,1 +1,2 @@
+../common/skr_unit_pkg.sv
 tb_skr_desc.sv

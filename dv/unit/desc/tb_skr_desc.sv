@@ -1,50 +1,9 @@
 // Unit testbench of skr_desc against the C model, with a window responder written from the specification.
 module tb_skr_desc;
   import skr_pkg::*;
+  import skr_unit_pkg::*;
 
   // C MODEL
-  import "DPI-C" function void skr_mem_clear();
-  import "DPI-C" function int skr_mem_load_pgm(
-    input string path,
-    input longint addr,
-    input int pitch,
-    input int fmt10
-  );
-  import "DPI-C" function void skr_model_reset();
-  import "DPI-C" function void skr_model_reg_write(
-    input int offset,
-    input int value
-  );
-  import "DPI-C" function int skr_model_run(
-    input int desc_en,
-    input int budget_en
-  );
-  import "DPI-C" function int skr_model_gauss(
-    input int octave,
-    input int scale,
-    input int x,
-    input int y
-  );
-  import "DPI-C" function int skr_model_descriptor(
-    input int octave,
-    input int xf,
-    input int yf,
-    input int kf,
-    input int ox,
-    input int oy,
-    input int os,
-    input int angle,
-    output byte unsigned bytes[DESC_BYTES]
-  );
-
-  import "DPI-C" function void skr_model_cordic_rotate(
-    input  int angle,
-    output int cs,
-    output int sn
-  );
-
-  localparam longint IN_ADDR = 64'h10_0000_0000;
-  localparam longint RING_ADDR = 64'h20_0000_0000;
   localparam int HALF_Q20 = 1 << 19;
   localparam int GROUPS_PER_JOB = 81;
   localparam longint WATCHDOG_IDLE = 20000;
@@ -115,8 +74,7 @@ module tb_skr_desc;
 
   // TEST STATE
   string cases_dir = "dv/tests/cases";
-  int passed = 0;
-  int failed = 0;
+  skr_unit_tally tally = new("tb_skr_desc", 30, 0);
   longint cycle = 0;
   longint last_activity = 0;
   ori_job_t jobs[$];
@@ -141,63 +99,28 @@ module tb_skr_desc;
   int scene_h = 0;
 
   function automatic void fail(string message);
-    failed++;
-    if (failed <= 30) $display("tb_skr_desc: FAIL %0s", message);
+    tally.fail(message);
   endfunction
 
   // SCENE AND MODEL
   task automatic load_scene(input string scene, output bit ok);
-    string path = {cases_dir, "/", scene, ".pgm"};
-    string settings = {cases_dir, "/one_octave.set"};
-    int file;
-    int offset;
-    int value;
-    int size;
-    int pitch;
-    int code;
+    scene_cfg_t cfg;
+    string error;
     ok = 0;
-    skr_model_reset();
-    skr_mem_clear();
-    file = $fopen(path, "rb");
-    if (file == 0) begin
-      fail({"cannot open ", path});
-      return;
-    end
-    if ($fscanf(file, "P5 %d %d", scene_w, scene_h) != 2) begin
-      $fclose(file);
-      fail({"cannot read the header of ", path});
-      return;
-    end
-    $fclose(file);
-    pitch = ((scene_w + 15) / 16) * 16;
-    size  = skr_mem_load_pgm(path, IN_ADDR, pitch, 0);
-    if (size != (scene_w | scene_h << 16)) begin
-      fail({"skr_mem_load_pgm failed on ", path});
-      return;
-    end
-    file = $fopen(settings, "r");
-    if (file == 0) begin
-      fail({"cannot open ", settings});
-      return;
-    end
-    while ($fscanf(file, "%h %h", offset, value) == 2) skr_model_reg_write(offset, value);
-    $fclose(file);
-    skr_model_reg_write(int'(REG_OCTAVES), 1);
-    skr_model_reg_write(int'(REG_IN_ADDR_LO), int'(IN_ADDR[31:0]));
-    skr_model_reg_write(int'(REG_IN_ADDR_HI), int'(IN_ADDR[39:32]));
-    skr_model_reg_write(int'(REG_IN_PITCH), pitch);
-    skr_model_reg_write(int'(REG_FRAME_SIZE), scene_w | scene_h << 16);
-    skr_model_reg_write(int'(REG_FORMAT), 0);
-    skr_model_reg_write(int'(REG_STRIPE_W), 64);
-    skr_model_reg_write(int'(REG_RING_BASE_LO), int'(RING_ADDR[31:0]));
-    skr_model_reg_write(int'(REG_RING_BASE_HI), int'(RING_ADDR[39:32]));
-    skr_model_reg_write(int'(REG_RING_SIZE), 65535);
-    skr_model_reg_write(int'(REG_STAGE_BASE_LO), 0);
-    skr_model_reg_write(int'(REG_STAGE_BASE_HI), 'h40);
-    skr_model_reg_write(int'(REG_STAGE_SIZE), 16384);
-    code = skr_model_run(1, 1);
-    if (code != 0) begin
-      fail($sformatf("model refused %0s with configuration code %0d", scene, code));
+    cfg = '{
+        cases_dir: cases_dir,
+        scene: scene,
+        settings: "one_octave",
+        octaves: 1,
+        stripe_w: 64,
+        crop_w: 0,
+        crop_h: 0,
+        desc_en: 1,
+        budget_en: 1
+    };
+    error = model_scene(cfg, scene_w, scene_h);
+    if (error != "") begin
+      fail(error);
       return;
     end
     if (skr_model_gauss(0, 1, scene_w - 1, scene_h - 1) < 0) begin
@@ -579,7 +502,7 @@ module tb_skr_desc;
         latency_min_seen = entry.accepted < 0 ? latency_min_seen
             : (cycle - entry.accepted < latency_min_seen ? cycle - entry.accepted : latency_min_seen);
         if (header_errors == 0 && desc_errors == 0) begin
-          passed++;
+          tally.pass();
         end else begin
           fail($sformatf(
                "%0s job at (%0d, %0d) level %0d angle %0d: %0d header and %0d descriptor bytes differ",
@@ -591,7 +514,7 @@ module tb_skr_desc;
                header_errors,
                desc_errors
                ));
-          if (failed <= 3) begin
+          if (tally.failed <= 3) begin
             for (int index = 0; index < REC_BYTES; index++) begin
               if (rec[8*index+:8] !== entry.bytes[index]) begin
                 $display("tb_skr_desc:   byte %0d is %0d, expected %0d", index, rec[8*index+:8],
@@ -620,7 +543,7 @@ module tb_skr_desc;
 
   task automatic run_scene(string scene, int random_jobs, bit flat);
     bit ok;
-    int passed_before = passed;
+    int passed_before = tally.passed;
     longint requests_before = requests;
     load_scene(scene, ok);
     if (!ok) return;
@@ -657,7 +580,7 @@ module tb_skr_desc;
       end
       $display(
           "tb_skr_desc: %0s %0dx%0d, %0d jobs, %0d matched, stalls %0d%% read %0d%% record, %0d record holds a thousand clocks, latency %0d to %0d",
-          scene, scene_w, scene_h, count, passed - passed_before, win_stall_percent,
+          scene, scene_w, scene_h, count, tally.passed - passed_before, win_stall_percent,
           rec_stall_percent, rec_burst_permille, latency_min, latency_max);
     end
   endtask
@@ -687,7 +610,8 @@ module tb_skr_desc;
     add_random_jobs(6);
     drive_jobs();
     wait_drained({scene, " after reset"});
-    $display("tb_skr_desc: %0s reset among jobs in flight, %0d checked so far", scene, passed);
+    $display("tb_skr_desc: %0s reset among jobs in flight, %0d checked so far", scene,
+             tally.passed);
   endtask
 
   // The record port held long enough to fill every store, so the reads must wait.
@@ -707,7 +631,7 @@ module tb_skr_desc;
     add_random_jobs(14);
     drive_jobs();
     wait_drained({scene, " behind a held record port"});
-    $display("tb_skr_desc: %0s behind a held record port, %0d checked so far", scene, passed);
+    $display("tb_skr_desc: %0s behind a held record port, %0d checked so far", scene, tally.passed);
   endtask
 
   // Jobs back to back with no stall, to measure clocks per job at the read port.
@@ -762,9 +686,9 @@ module tb_skr_desc;
     run_backpressure("mixed_rot30_256x256");
     run_throughput("noise_128x128", 24);
 
-    if (passed == 0) fail("no record was checked");
-    $display("tb_skr_desc: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $error("tb_skr_desc: FAILED");
+    if (tally.passed == 0) fail("no record was checked");
+    tally.report();
+    if (tally.failed != 0) $error("tb_skr_desc: FAILED");
     $finish;
   end
 

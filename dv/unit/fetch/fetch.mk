@@ -33,7 +33,7 @@ test-fetch-verilator: $(addprefix test-fetch-verilator-,$(FETCH_TESTS))
 
 $(addprefix test-fetch-sim-,$(FETCH_TESTS)): test-fetch-sim-%:
 	@mkdir -p $(FETCH_BUILD_DIR)
-	$(call sim_run,$(FETCH_LISTS),$(FETCH_PKG) $(FETCH_UNIT_DIR)/$(call fetch_tb,$*).sv,$(call fetch_tb,$*),$(FETCH_SEED),$(FETCH_PARAMS.$*) +seed=$(FETCH_SEED),$(FETCH_BUILD_DIR)/$*.sim.log) || (tail -20 $(FETCH_BUILD_DIR)/$*.sim.log; exit 1)
+	$(call sim_run,$(FETCH_LISTS),$(FETCH_PKG) $(UNIT_PKG) $(FETCH_UNIT_DIR)/$(call fetch_tb,$*).sv,$(call fetch_tb,$*),$(FETCH_SEED),$(FETCH_PARAMS.$*) +seed=$(FETCH_SEED),$(FETCH_BUILD_DIR)/$*.sim.log) || (tail -20 $(FETCH_BUILD_DIR)/$*.sim.log; exit 1)
 	@grep -q "^PASS $(call fetch_tb,$*)" $(FETCH_BUILD_DIR)/$*.sim.log || (tail -20 $(FETCH_BUILD_DIR)/$*.sim.log; exit 1)
 	@echo "test-fetch-sim-$*: passed"
 
@@ -41,7 +41,7 @@ $(addprefix test-fetch-verilator-,$(FETCH_TESTS)): test-fetch-verilator-%:
 	@mkdir -p $(FETCH_BUILD_DIR)/verilator $(UNIT_COVERAGE_DIR)
 	$(UNIT_VERILATOR) $(UNIT_VERILATOR_FLAGS) $(FETCH_VERILATOR_FLAGS) \
 		--top-module $(call fetch_tb,$*) $(FETCH_PARAMS.$*) --Mdir $(FETCH_BUILD_DIR)/verilator/$* \
-		$(FETCH_PKG) $(foreach list,$(FETCH_LISTS),-F $(list)) $(FETCH_UNIT_DIR)/$(call fetch_tb,$*).sv \
+		$(FETCH_PKG) $(foreach list,$(FETCH_LISTS),-F $(list)) $(UNIT_PKG) $(FETCH_UNIT_DIR)/$(call fetch_tb,$*).sv \
 		> $(FETCH_BUILD_DIR)/$*.verilator_build.log 2>&1 || (tail -20 $(FETCH_BUILD_DIR)/$*.verilator_build.log; exit 1)
 	rm -f $(UNIT_COVERAGE_DIR)/fetch_$*.dat
 	$(FETCH_BUILD_DIR)/verilator/$*/V$(call fetch_tb,$*) +verilator+seed+$(FETCH_SEED) +seed=$(FETCH_SEED) \

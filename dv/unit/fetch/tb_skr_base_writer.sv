@@ -2,6 +2,7 @@
 module tb_skr_base_writer;
 
   import skr_pkg::*;
+  import skr_unit_pkg::*;
 
   logic clk;
   logic rst_n;
@@ -160,8 +161,7 @@ module tb_skr_base_writer;
         burst_t burst;
         burst.addr  = awaddr;
         burst.beats = awlen + 1;
-        if (awaddr[3:0] != 0 || awlen >= AXI_MAX_BEATS ||
-            (awaddr >> 12) != ((awaddr + 16 * (awlen + 1) - 1) >> 12)) begin
+        if (!axi_burst_legal(awaddr, int'(awlen))) begin
           errors++;
           $error("bad write burst %h len %0d", awaddr, awlen);
         end

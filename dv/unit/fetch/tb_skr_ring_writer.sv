@@ -4,6 +4,7 @@ module tb_skr_ring_writer #(
 );
 
   import skr_pkg::*;
+  import skr_unit_pkg::*;
 
   localparam int unsigned INDEX_W = 16;
   localparam int unsigned RING_BEATS = DESC_EN ? REC_BEATS : 1;
@@ -210,8 +211,7 @@ module tb_skr_ring_writer #(
         burst_t burst;
         burst.addr  = awaddr;
         burst.beats = awlen + 1;
-        if (awaddr[3:0] != 0 || awlen >= AXI_MAX_BEATS ||
-            (awaddr >> 12) != ((awaddr + 16 * (awlen + 1) - 1) >> 12)) begin
+        if (!axi_burst_legal(awaddr, int'(awlen))) begin
           errors++;
           $error("bad write burst %h len %0d", awaddr, awlen);
         end

@@ -1,5 +1,6 @@
 -F ../../../rtl/macros/macros.f
 ../../../rtl/pkg/skr_pkg.sv
+../common/skr_unit_pkg.sv
 -F ../../../rtl/common/common.f
 ../../../rtl/refine/skr_kp_tables_pkg.sv
 ../../../rtl/refine/skr_refine_pkg.sv

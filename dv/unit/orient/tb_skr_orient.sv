@@ -4,48 +4,8 @@ module tb_skr_orient;
   import skr_pkg::*;
   import skr_kp_tables_pkg::ORI_SPACING;
   import skr_kp_tables_pkg::ORI_WEIGHT;
+  import skr_unit_pkg::*;
 
-  import "DPI-C" function void skr_mem_clear();
-  import "DPI-C" function int skr_mem_load_pgm(
-    input string path,
-    input longint addr,
-    input int pitch,
-    input int fmt10
-  );
-  import "DPI-C" function void skr_model_reset();
-  import "DPI-C" function void skr_model_reg_write(
-    input int offset,
-    input int value
-  );
-  import "DPI-C" function int skr_model_run(
-    input int desc_en,
-    input int budget_en
-  );
-  import "DPI-C" function int skr_model_gauss(
-    input int octave,
-    input int scale,
-    input int x,
-    input int y
-  );
-  import "DPI-C" function int skr_model_orientation(
-    input  int octave,
-    input  int xf,
-    input  int yf,
-    input  int kf,
-    input  int ox,
-    input  int oy,
-    input  int os,
-    output int angles[36]
-  );
-  import "DPI-C" function void skr_model_cordic_vector(
-    input  int du,
-    input  int dv,
-    output int magnitude,
-    output int angle
-  );
-
-  localparam longint IN_ADDR = 40'h10_0000_0000;
-  localparam longint RING_ADDR = 40'h20_0000_0000;
   localparam int POINTS = 11;
   localparam int BINS = 36;
   localparam int HALF = 1 << 19;  // one half in Q.20
@@ -124,49 +84,47 @@ module tb_skr_orient;
   end
 
   // STATE
-  string     cases_dir = "dv/tests/cases";
-  int        seed = 1;
-  int        count = 40;
-  int        tries = 300;
-  int        passed = 0;
-  int        failed = 0;
-  int        width = 0;
-  int        height = 0;
-  longint    cycle = 0;
-  longint    last_progress = 0;
+  string         cases_dir = "dv/tests/cases";
+  int            seed = 1;
+  int            count = 40;
+  int            tries = 300;
+  skr_unit_tally tally = new("tb_skr_orient", -1);
+  int            width = 0;
+  int            height = 0;
+  longint        cycle = 0;
+  longint        last_progress = 0;
 
   // Traffic settings of the running phase, in percent
-  int        gap_percent = 30;
-  int        stall_percent = 25;
-  int        job_stall_percent = 30;
-  int        latency_min = 1;
-  int        latency_max = 12;
+  int            gap_percent = 30;
+  int            stall_percent = 25;
+  int            job_stall_percent = 30;
+  int            latency_min = 1;
+  int            latency_max = 12;
 
-  keypoint_t stimulus                     [$];
-  event_t    expected                     [$];
-  pending_t  responses                    [$];
-  longint    last_due = 0;
-  bit        presenting = 0;
-  longint    fires = 0;
-  longint    start_cycles                 [$];
-  longint    responses_sent = 0;
-  longint    last_response_cycles         [$];  // last response of each keypoint
-  longint    latency_min_seen = 0;
-  longint    latency_max_seen = 0;
+  keypoint_t     stimulus                         [$];
+  event_t        expected                         [$];
+  pending_t      responses                        [$];
+  longint        last_due = 0;
+  bit            presenting = 0;
+  longint        fires = 0;
+  longint        start_cycles                     [$];
+  longint        responses_sent = 0;
+  longint        last_response_cycles             [$];  // last response of each keypoint
+  longint        latency_min_seen = 0;
+  longint        latency_max_seen = 0;
 
   // Coverage of the special cases, counted over the run
-  int        drops_seen = 0;
-  int        plateau_keypoints = 0;
-  int        border_keypoints = 0;
-  int        boundary_keypoints = 0;
-  int        multi_peak_keypoints = 0;
-  int        most_peaks = 0;
-  int        credit_limit_clocks = 0;
-  int        queue_full_clocks = 0;
+  int            drops_seen = 0;
+  int            plateau_keypoints = 0;
+  int            border_keypoints = 0;
+  int            boundary_keypoints = 0;
+  int            multi_peak_keypoints = 0;
+  int            most_peaks = 0;
+  int            credit_limit_clocks = 0;
+  int            queue_full_clocks = 0;
 
   function automatic void fail(string message);
-    failed++;
-    $error("tb_skr_orient: %s", message);
+    tally.fail(message);
   endfunction
 
   function automatic int rand_range(int low, int high);
@@ -380,55 +338,21 @@ module tb_skr_orient;
 
   // SCENES
   task automatic load_scene(string name);
-    string path = {cases_dir, "/", name, ".pgm"};
-    int loaded;
-    int pitch;
-    int code;
-    int file;
-    string line;
-    int offset;
-    int value;
-
-    skr_mem_clear();
-    skr_model_reset();
-    loaded = skr_mem_load_pgm(path, IN_ADDR, 4096, 0);
-    if (loaded < 0) begin
-      fail({"cannot load ", path});
-      return;
-    end
-    width  = loaded & 'hFFFF;
-    height = loaded >> 16;
-    pitch  = ((width + 15) / 16) * 16;
-    loaded = skr_mem_load_pgm(path, IN_ADDR, pitch, 0);
-
-    file   = $fopen({cases_dir, "/one_octave.set"}, "r");
-    if (file == 0) begin
-      fail("cannot open one_octave.set");
-      return;
-    end
-    while ($fgets(
-        line, file
-    ) > 0) begin
-      if (line.len() < 2 || line.getc(0) == "#") continue;
-      if ($sscanf(line, "%h %h", offset, value) == 2) skr_model_reg_write(offset, value);
-    end
-    $fclose(file);
-
-    skr_model_reg_write(int'(REG_OCTAVES), 1);
-    skr_model_reg_write(int'(REG_IN_ADDR_LO), int'(IN_ADDR[31:0]));
-    skr_model_reg_write(int'(REG_IN_ADDR_HI), int'(IN_ADDR[39:32]));
-    skr_model_reg_write(int'(REG_IN_PITCH), pitch);
-    skr_model_reg_write(int'(REG_FRAME_SIZE), width | height << 16);
-    skr_model_reg_write(int'(REG_FORMAT), 0);
-    skr_model_reg_write(int'(REG_STRIPE_W), 64);
-    skr_model_reg_write(int'(REG_RING_BASE_LO), int'(RING_ADDR[31:0]));
-    skr_model_reg_write(int'(REG_RING_BASE_HI), int'(RING_ADDR[39:32]));
-    skr_model_reg_write(int'(REG_RING_SIZE), 65535);
-    skr_model_reg_write(int'(REG_STAGE_BASE_LO), 0);
-    skr_model_reg_write(int'(REG_STAGE_BASE_HI), 'h40);
-    skr_model_reg_write(int'(REG_STAGE_SIZE), 16384);
-    code = skr_model_run(0, 0);
-    if (code != 0) fail($sformatf("model configuration code %0d for %s", code, name));
+    scene_cfg_t cfg;
+    string error;
+    cfg = '{
+        cases_dir: cases_dir,
+        scene: name,
+        settings: "one_octave",
+        octaves: 1,
+        stripe_w: 64,
+        crop_w: 0,
+        crop_h: 0,
+        desc_en: 0,
+        budget_en: 0
+    };
+    error = model_scene(cfg, width, height);
+    if (error != "") fail(error);
     frame_w   = dim_t'(width);
     frame_h   = dim_t'(height);
     first_row = stored_row_t'(rand_range(0, 2047) * 32);
@@ -438,7 +362,7 @@ module tb_skr_orient;
   task automatic drain(string name);
     last_progress = cycle;
     while ((stimulus.size() != 0 || expected.size() != 0 || responses.size() != 0 || presenting ||
-            !idle) && failed == 0) begin
+            !idle) && tally.failed == 0) begin
       @(negedge clk);
       if (cycle - last_progress > WATCHDOG_CLOCKS) begin
         fail($sformatf(
@@ -518,7 +442,7 @@ module tb_skr_orient;
                  head.kp.x_fin,
                  head.kp.y_fin
                  ));
-          else passed++;
+          else tally.pass();
         end
       end
       if (job_valid && job_ready) begin
@@ -547,7 +471,7 @@ module tb_skr_orient;
                  head.peak
                  ));
           end else begin
-            passed++;
+            tally.pass();
           end
         end
       end
@@ -626,9 +550,9 @@ module tb_skr_orient;
     rst_n = 1'b1;
 
     foreach (scenes[index]) begin
-      automatic int passed_before = passed;
+      automatic int passed_before = tally.passed;
       load_scene(scenes[index]);
-      if (failed != 0) break;
+      if (tally.failed != 0) break;
       gap_percent = rand_range(0, 60);
       stall_percent = rand_range(0, 50);
       job_stall_percent = rand_range(0, 60);
@@ -637,15 +561,15 @@ module tb_skr_orient;
       build_keypoints(count, scenes[index] == "flat_64x64" ? 0 : tries);
       drain(scenes[index]);
       $display("tb_skr_orient: %s %0dx%0d, %0d events checked", scenes[index], width, height,
-               passed - passed_before);
-      if (failed != 0) break;
+               tally.passed - passed_before);
+      if (tally.failed != 0) break;
     end
 
     // Every anti-diagonal of valley_96x96 is level, so with equal fractions
     // du = dv in every cell. CORDIC gives 45 or 225 degrees for these, where
     // 36 theta is an odd multiple of 2^15 and each vote is split exactly in
     // half between bins 4 and 5 or 22 and 23.
-    if (failed == 0) begin
+    if (tally.failed == 0) begin
       static
       int
       split_points[][4] = '{
@@ -657,7 +581,7 @@ module tb_skr_orient;
           '{40, 52, 32, 32},
           '{58, 40, -16, 112}
       };
-      automatic int passed_before = passed;
+      automatic int passed_before = tally.passed;
       load_scene("valley_96x96");
       gap_percent = 20;
       stall_percent = 20;
@@ -684,11 +608,11 @@ module tb_skr_orient;
         add_keypoint(point);
       end
       drain("valley_96x96");
-      $display("tb_skr_orient: valley_96x96, %0d events checked", passed - passed_before);
+      $display("tb_skr_orient: valley_96x96, %0d events checked", tally.passed - passed_before);
     end
 
     // Keypoints of four peaks or more under long job stalls fill both queues.
-    if (failed == 0) begin
+    if (tally.failed == 0) begin
       load_scene("noise_128x128");
       gap_percent = 0;
       stall_percent = 10;
@@ -708,7 +632,7 @@ module tb_skr_orient;
       if (queue_full_clocks == 0) fail("the keypoint queue never filled");
     end
 
-    if (failed == 0) begin
+    if (tally.failed == 0) begin
       load_scene("blobs_256x128");
       measure(4, 40);
       measure(12, 40);
@@ -728,7 +652,7 @@ module tb_skr_orient;
     $display("tb_skr_orient: %0d keypoints with a peak at exactly 80 percent", boundary_keypoints);
     $display("tb_skr_orient: job queue full %0d clocks, keypoint queue full %0d clocks",
              credit_limit_clocks, queue_full_clocks);
-    $display("tb_skr_orient: %0d passed, %0d failed", passed, failed);
+    tally.report();
     $finish;
   end
 

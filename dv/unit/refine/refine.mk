@@ -41,7 +41,7 @@ test-refine-verilator: $(REFINE_BUILD_DIR)/tb_skr_refine.verilator.pass
 $(REFINE_BUILD_DIR)/%.sim.pass: $(MODEL_LIB) refine-force
 	@mkdir -p $(REFINE_BUILD_DIR)
 	@rm -f $@
-	$(call sim_run,$(REFINE_LISTS),$(REFINE_PKG) $(REFINE_UNIT_DIR)/$*.sv $(MODEL_SIM_LIB),$*,$(REFINE_SEED),$(REFINE_PLUSARGS),$(REFINE_BUILD_DIR)/$*.sim.log) || (tail -20 $(REFINE_BUILD_DIR)/$*.sim.log; exit 1)
+	$(call sim_run,$(REFINE_LISTS),$(REFINE_PKG) $(UNIT_PKG) $(REFINE_UNIT_DIR)/$*.sv $(MODEL_SIM_LIB),$*,$(REFINE_SEED),$(REFINE_PLUSARGS),$(REFINE_BUILD_DIR)/$*.sim.log) || (tail -20 $(REFINE_BUILD_DIR)/$*.sim.log; exit 1)
 	@$(call refine_check,$*,$(REFINE_BUILD_DIR)/$*.sim.log)
 	@grep "^$*: " $(REFINE_BUILD_DIR)/$*.sim.log | tail -1 > $@
 	@echo "$* in the simulator: $$(cat $@)"
@@ -52,7 +52,7 @@ $(REFINE_BUILD_DIR)/verilator/$(1)/V$(1): $(MODEL_ARCHIVE) refine-force
 	@mkdir -p $(REFINE_BUILD_DIR)/verilator/$(1)
 	$(UNIT_VERILATOR) $(UNIT_VERILATOR_FLAGS) --x-assign unique --x-initial unique $(REFINE_VERILATOR_FLAGS) \
 		--top-module $(1) --Mdir $(REFINE_BUILD_DIR)/verilator/$(1) $(REFINE_PKG) $(foreach list,$(REFINE_LISTS),-F $(list)) \
-		$(REFINE_UNIT_DIR)/$(1).sv $(MODEL_ARCHIVE) \
+		$(UNIT_PKG) $(REFINE_UNIT_DIR)/$(1).sv $(MODEL_ARCHIVE) \
 		> $(REFINE_BUILD_DIR)/$(1).verilator_build.log 2>&1 || (tail -20 $(REFINE_BUILD_DIR)/$(1).verilator_build.log; exit 1)
 
 $(REFINE_BUILD_DIR)/$(1).verilator.pass: $(REFINE_BUILD_DIR)/verilator/$(1)/V$(1) refine-force

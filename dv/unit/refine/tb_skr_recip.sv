@@ -2,12 +2,7 @@
 module tb_skr_recip;
 
   import skr_refine_pkg::*;
-
-  import "DPI-C" function void skr_model_recip(
-    input longint a,
-    output int y,
-    output int p
-  );
+  import skr_unit_pkg::*;
 
   localparam int unsigned RANDOM_COUNT = 40000;
   localparam int unsigned DRAIN_LIMIT = 100;

@@ -2,18 +2,8 @@
 module tb_skr_refine;
 
   import skr_pkg::*;
+  import skr_unit_pkg::*;
   import skr_refine_pkg::*;
-
-  import "DPI-C" function int skr_model_refine(
-    input int box[125],
-    input int x,
-    input int y,
-    input int level,
-    input int octave,
-    input int contrast,
-    input int edge_ratio,
-    output int fields[9]
-  );
 
   localparam int BOX_SIZE = BOX * BOX * BOX;
   localparam int DOG_MAX = 65535;

@@ -3,33 +3,8 @@ module tb_skr_window;
 
   import skr_pkg::*;
   import skr_window_pkg::*;
+  import skr_unit_pkg::*;
 
-  import "DPI-C" function void skr_mem_clear();
-  import "DPI-C" function int skr_mem_load_pgm(
-    input string path,
-    input longint addr,
-    input int pitch,
-    input int fmt10
-  );
-  import "DPI-C" function void skr_model_reset();
-  import "DPI-C" function void skr_model_reg_write(
-    input int offset,
-    input int value
-  );
-  import "DPI-C" function int skr_model_run(
-    input int desc_en,
-    input int budget_en
-  );
-  import "DPI-C" function int skr_model_gauss(
-    input int octave,
-    input int scale,
-    input int x,
-    input int y
-  );
-
-  localparam longint IN_ADDR = 40'h10_0000_0000;
-  localparam longint RING_ADDR = 40'h20_0000_0000;
-  localparam longint BASE_ADDR = 40'h30_0000_0000;
   localparam int NUM_PORTS = 2;
   localparam int PORT_DESC = 0;
   localparam int PORT_ORI = 1;
@@ -122,8 +97,7 @@ module tb_skr_window;
   // STATE
   string cases_dir = "dv/tests/cases";
   int seed = 1;
-  int passed = 0;
-  int failed = 0;
+  skr_unit_tally tally = new("tb_skr_window");
   longint cycle = 0;
   longint last_progress = 0;
 
@@ -191,8 +165,7 @@ module tb_skr_window;
   int newest_prev = -1;
 
   function automatic void fail(string message);
-    failed++;
-    if (failed <= 20) $error("tb_skr_window: %s", message);
+    tally.fail(message);
   endfunction
 
   function automatic int rand_range(int low, int high);
@@ -366,61 +339,21 @@ module tb_skr_window;
 
   // SCENES
   task automatic load_frame(string name, string settings, int octaves, int crop_w, int crop_h);
-    string path = {cases_dir, "/", name, ".pgm"};
-    int loaded;
-    int pitch;
-    int code;
-    int file;
-    string line;
-    int offset;
-    int value;
-
-    skr_mem_clear();
-    skr_model_reset();
-    loaded = skr_mem_load_pgm(path, IN_ADDR, 4096, 0);
-    if (loaded < 0) begin
-      fail({"cannot load ", path});
-      return;
-    end
-    pitch  = (((loaded & 'hFFFF) + 15) / 16) * 16;
-    loaded = skr_mem_load_pgm(path, IN_ADDR, pitch, 0);
-    width  = crop_w > 0 ? crop_w : (loaded & 'hFFFF);
-    height = crop_h > 0 ? crop_h : (loaded >> 16);
-
-    file   = $fopen({cases_dir, "/", settings, ".set"}, "r");
-    if (file == 0) begin
-      fail({"cannot open ", settings, ".set"});
-      return;
-    end
-    while ($fgets(
-        line, file
-    ) > 0) begin
-      if (line.len() < 2 || line.getc(0) == "#") continue;
-      if ($sscanf(line, "%h %h", offset, value) == 2) skr_model_reg_write(offset, value);
-    end
-    $fclose(file);
-
-    skr_model_reg_write(int'(REG_OCTAVES), octaves);
-    skr_model_reg_write(int'(REG_IN_ADDR_LO), int'(IN_ADDR[31:0]));
-    skr_model_reg_write(int'(REG_IN_ADDR_HI), int'(IN_ADDR[39:32]));
-    skr_model_reg_write(int'(REG_IN_PITCH), pitch);
-    skr_model_reg_write(int'(REG_FRAME_SIZE), width | height << 16);
-    skr_model_reg_write(int'(REG_FORMAT), 0);
-    skr_model_reg_write(int'(REG_STRIPE_W), stripe_w);
-    skr_model_reg_write(int'(REG_RING_BASE_LO), int'(RING_ADDR[31:0]));
-    skr_model_reg_write(int'(REG_RING_BASE_HI), int'(RING_ADDR[39:32]));
-    skr_model_reg_write(int'(REG_RING_SIZE), 65535);
-    skr_model_reg_write(int'(REG_STAGE_BASE_LO), 0);
-    skr_model_reg_write(int'(REG_STAGE_BASE_HI), 'h40);
-    skr_model_reg_write(int'(REG_STAGE_SIZE), 16384);
-    for (int level = 1; level < octaves; level++) begin
-      longint base = BASE_ADDR + longint'(level) * 'h100_0000;
-      skr_model_reg_write(int'(REG_BASE1_ADDR_LO) + 16 * (level - 1), int'(base[31:0]));
-      skr_model_reg_write(int'(REG_BASE1_ADDR_HI) + 16 * (level - 1), int'(base[39:32]));
-      skr_model_reg_write(int'(REG_BASE1_PITCH) + 16 * (level - 1), 4096);
-    end
-    code = skr_model_run(0, 0);
-    if (code != 0) fail($sformatf("model configuration code %0d for %s", code, name));
+    scene_cfg_t cfg;
+    string error;
+    cfg = '{
+        cases_dir: cases_dir,
+        scene: name,
+        settings: settings,
+        octaves: octaves,
+        stripe_w: stripe_w,
+        crop_w: crop_w,
+        crop_h: crop_h,
+        desc_en: 0,
+        budget_en: 0
+    };
+    error = model_scene(cfg, width, height);
+    if (error != "") fail(error);
   endtask
 
   // Caches the scale images of one octave of the last model run.
@@ -559,7 +492,7 @@ module tb_skr_window;
                    head.samples[3]
                    ));
             end else begin
-              passed++;
+              tally.pass();
             end
             jobs[head.job-job_base].answered++;
           end
@@ -662,7 +595,7 @@ module tb_skr_window;
 
   // Runs one octave of the last model run through the window.
   task automatic run_pass(string name);
-    int passed_before = passed;
+    int passed_before = tally.passed;
     longint clocks_before = cycle;
     select_octave(octave);
     frame_w = dim_t'(width);
@@ -671,7 +604,7 @@ module tb_skr_window;
     streaming = 1;
     last_progress = cycle;
     while ((streaming || jobs.size() != 0 || expected[0].size() != 0 || expected[1].size() != 0)
-           && failed == 0) begin
+           && tally.failed == 0) begin
       @(negedge clk);
       if (cycle - last_progress > WATCHDOG_CLOCKS) begin
         fail($sformatf(
@@ -685,7 +618,8 @@ module tb_skr_window;
       fail($sformatf("%s: newest row %0d, %0d fed", name, newest_row, fed_row));
     $display(
         "tb_skr_window: %s octave %0d, %0dx%0d, %0d stripes, %0d samples checked in %0d clocks",
-        name, octave, width, height, num_stripes, passed - passed_before, cycle - clocks_before);
+        name, octave, width, height, num_stripes, tally.passed - passed_before,
+        cycle - clocks_before);
   endtask
 
   // TEST
@@ -711,11 +645,11 @@ module tb_skr_window;
     stripe_w = 64;
     load_frame("blobs_256x128", "one_octave", 1, 208, 120);
     octave = 0;
-    if (failed == 0) run_pass("blobs_208x120");
+    if (tally.failed == 0) run_pass("blobs_208x120");
 
     // Octave 3 has stripes of 27 rows, so the last row of each is copied, and octave 2
     // has stripes of 54 rows. Both skip counter values at every stripe start.
-    if (failed == 0) begin
+    if (tally.failed == 0) begin
       stripe_w = 64;
       load_frame("cloud_1024x256", "one_octave", 4, 1024, 216);
       octave = 3;
@@ -724,11 +658,11 @@ module tb_skr_window;
       run_pass("cloud_1024x216");
       if (odd_copies == 0) fail("no stripe of odd height was run");
       octave = 2;
-      if (failed == 0) run_pass("cloud_1024x216");
+      if (tally.failed == 0) run_pass("cloud_1024x216");
     end
 
     // Slow readers, so the retention freeze holds the stream
-    if (failed == 0) begin
+    if (tally.failed == 0) begin
       stripe_w = 128;
       load_frame("noise_128x128", "one_octave", 1, 0, 0);
       octave = 0;
@@ -743,7 +677,7 @@ module tb_skr_window;
     end
 
     // Throughput: a full stream and readers that never pause
-    if (failed == 0) begin
+    if (tally.failed == 0) begin
       stripe_w = 64;
       load_frame("blobs_256x128", "one_octave", 1, 0, 0);
       octave = 0;
@@ -766,7 +700,7 @@ module tb_skr_window;
     end
 
     // Reads over all 16 banks every clock, so writes get in only by winning
-    if (failed == 0) begin
+    if (tally.failed == 0) begin
       stripe_w = 64;
       load_frame("noise_128x128", "one_octave", 1, 0, 0);
       octave = 0;
@@ -793,7 +727,7 @@ module tb_skr_window;
     $display(
         "tb_skr_window: %0d reads, %0d clamped, %0d with repeated points, %0d copied last rows, freeze requested %0d clocks, bank stage held %0d clocks",
         reads_accepted, clamped_reads, repeated_reads, odd_copies, freeze_req_clocks, held_clocks);
-    $display("tb_skr_window: %0d passed, %0d failed", passed, failed);
+    tally.report();
     $finish;
   end
 

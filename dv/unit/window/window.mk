@@ -47,7 +47,7 @@ $(WINDOW_BUILD_DIR)/sim/%.pass: $(MODEL_LIB) window-force
 	@touch $@
 
 # VERILATOR
-$(WINDOW_VERILATOR_DIR)/obj/Vtb_skr_window: $(MODEL_ARCHIVE) $(WINDOW_RTL) \
+$(WINDOW_VERILATOR_DIR)/obj/Vtb_skr_window: $(MODEL_ARCHIVE) $(WINDOW_RTL) $(UNIT_PKG) \
     $(WINDOW_UNIT_DIR)/tb_skr_window.sv $(WINDOW_LIST)
 	@mkdir -p $(@D)
 	@echo "building the Verilator model of tb_skr_window"
