@@ -43,6 +43,11 @@ Environment
 The same testbench runs in the simulator and in Verilator, which also
 gives line and branch coverage.
 
+The unit testbenches share ``dv/unit/common/skr_unit_pkg.sv``: the model's
+DPI calls, the set-up of a scene and its settings in the model, the pass
+and fail count with its closing line, and the AXI burst rule that the
+write subordinates check.
+
 Model checks
 ------------
 
