@@ -6,6 +6,7 @@ module skr_fifo #(
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
+    input  logic               i_flush,  // empties the FIFO, over push and pop
     input  logic               i_push,
     input  logic [  WIDTH-1:0] i_data,
     output logic               o_full,
@@ -29,7 +30,7 @@ module skr_fifo #(
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) count_r <= '0;
+    if (!i_rst_n || i_flush) count_r <= '0;
     else count_r <= count_nxt;
   end
 
@@ -48,7 +49,7 @@ module skr_fifo #(
     end
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!i_rst_n || i_flush) begin
         wr_ptr_r <= '0;
         rd_ptr_r <= '0;
       end else begin
@@ -99,7 +100,7 @@ module skr_fifo #(
     end
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!i_rst_n || i_flush) begin
         wr_ptr_r     <= '0;
         rd_ptr_r     <= '0;
         ram_count_r  <= '0;
@@ -137,7 +138,7 @@ module skr_fifo #(
     end
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) head_count_r <= '0;
+      if (!i_rst_n || i_flush) head_count_r <= '0;
       else head_count_r <= head_count_nxt;
     end
 

@@ -124,6 +124,7 @@ module skr_axi_wr_arb
   ) u_w_order (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_push (grant),
       .i_data (grant_ring),
       .o_full (w_order_full),
@@ -139,6 +140,7 @@ module skr_axi_wr_arb
   ) u_b_order (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_push (grant),
       .i_data (grant_ring),
       .o_full (b_order_full),

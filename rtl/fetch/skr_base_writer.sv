@@ -188,6 +188,7 @@ module skr_base_writer
   ) u_beats (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_push (beat_push),
       .i_data ({beat_strb, beat_data}),
       .o_full (beat_full),
@@ -203,6 +204,7 @@ module skr_base_writer
   ) u_rows (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_push (row_push),
       .i_data ({seg_beats_r, row_addr_r}),
       .o_full (row_full),
@@ -313,6 +315,7 @@ module skr_base_writer
   ) u_lengths (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_push (issue),
       .i_data (len),
       .o_full (len_full),

@@ -111,6 +111,7 @@ module skr_fetch
   ) u_plans (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_push (plan_push),
       .i_data (plan_in),
       .o_full (plan_full),

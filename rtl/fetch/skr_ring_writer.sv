@@ -236,6 +236,7 @@ module skr_ring_writer
   ) u_resp (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_push (aw_taken),
       .i_data (!two_bursts_r || aw_second_r),
       .o_full (resp_full),

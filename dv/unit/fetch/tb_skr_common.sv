@@ -26,6 +26,10 @@ module tb_skr_common;
         u_fifo_ram_pow2.full_cycles == 0)
       errors++;
     errors += shape_errors;
+    // A flush must have met a FIFO holding entries, with a push or pop in the same clock.
+    if (u_fifo_flops.busy_flushes == 0 || u_fifo_ram.busy_flushes == 0 ||
+        u_fifo_ram_pow2.busy_flushes == 0)
+      errors++;
     if (errors == 0) $display("PASS tb_skr_common");
     else $fatal(1, "FAIL tb_skr_common: %0d errors", errors);
     $finish;
@@ -147,6 +151,8 @@ module tb_skr_common;
   final begin
     $display("fifo clocks full: %0d %0d %0d", u_fifo_flops.full_cycles, u_fifo_ram.full_cycles,
              u_fifo_ram_pow2.full_cycles);
+    $display("fifo flushes with entries: %0d %0d %0d", u_fifo_flops.busy_flushes,
+             u_fifo_ram.busy_flushes, u_fifo_ram_pow2.busy_flushes);
     $display("fifo pops: %0d %0d %0d, ram reads: %0d %0d %0d %0d %0d", u_fifo_flops.pops,
              u_fifo_ram.pops, u_fifo_ram_pow2.pops, u_sp_flops.reads, u_sp_macro_deep.reads,
              u_sp_macro_wide.reads, u_1r1w_flops.reads, u_1r1w_macro.reads);
@@ -154,7 +160,7 @@ module tb_skr_common;
 
 endmodule
 
-// FIFO against a queue, with phases of high and low push and pop rates.
+// FIFO against a queue, with phases of high and low push and pop rates and rare flushes.
 module tb_fifo_check #(
     parameter int unsigned DEPTH = 4,
     parameter int unsigned WIDTH = 8
@@ -166,6 +172,7 @@ module tb_fifo_check #(
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
+  logic               flush;
   logic               push;
   logic [  WIDTH-1:0] data;
   logic               full;
@@ -173,10 +180,11 @@ module tb_fifo_check #(
   logic [  WIDTH-1:0] head;
   logic               empty;
   logic [COUNT_W-1:0] count;
-  logic [  WIDTH-1:0] model       [$];
+  logic [  WIDTH-1:0] model        [$];
   int                 errors;
   int                 pops;
   int                 full_cycles;
+  int                 busy_flushes;
   int                 push_pct;
   int                 pop_pct;
   int                 cycle;
@@ -188,6 +196,7 @@ module tb_fifo_check #(
   ) u_dut (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(flush),
       .i_push (push),
       .i_data (data),
       .o_full (full),
@@ -201,7 +210,9 @@ module tb_fifo_check #(
     errors = 0;
     pops = 0;
     full_cycles = 0;
+    busy_flushes = 0;
     cycle = 0;
+    flush = 1'b0;
     push = 1'b0;
     pop = 1'b0;
     data = '0;
@@ -212,8 +223,9 @@ module tb_fifo_check #(
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       model.delete();
-      push <= 1'b0;
-      pop  <= 1'b0;
+      flush <= 1'b0;
+      push  <= 1'b0;
+      pop   <= 1'b0;
     end else begin
       // check the state seen in this clock
       if (count != COUNT_W'(model.size())) begin
@@ -236,11 +248,16 @@ module tb_fifo_check #(
       if (full) full_cycles++;
 
       // apply this clock's transfer to the model
-      if (pop) begin
-        void'(model.pop_front());
-        pops++;
+      if (flush) begin
+        if (model.size() != 0 && (push || pop)) busy_flushes++;
+        model.delete();
+      end else begin
+        if (pop) begin
+          void'(model.pop_front());
+          pops++;
+        end
+        if (push) model.push_back(data);
       end
-      if (push) model.push_back(data);
 
       // next transfer
       cycle++;
@@ -249,9 +266,10 @@ module tb_fifo_check #(
         pop_pct  = $urandom_range(100);
       end
       pop_next = (model.size() != 0) && ($urandom_range(99) < pop_pct);
-      push <= ($urandom_range(99) < push_pct) && (model.size() < DEPTH);
-      pop  <= pop_next;
-      data <= WIDTH'({$urandom, $urandom, $urandom, $urandom});
+      flush <= ($urandom_range(1999) == 0);
+      push  <= ($urandom_range(99) < push_pct) && (model.size() < DEPTH);
+      pop   <= pop_next;
+      data  <= WIDTH'({$urandom, $urandom, $urandom, $urandom});
     end
   end
 
