@@ -8,6 +8,7 @@ module skr_cordic_rotate
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
+    input  logic               i_flush,
     input  logic               i_valid,
     input  angle_t [LANES-1:0] i_angle,
     input  logic   [TAG_W-1:0] i_tag,
@@ -100,7 +101,7 @@ module skr_cordic_rotate
 
   // PIPELINE REGISTERS
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= '0;
+    if (!i_rst_n || i_flush) valid_r <= '0;
     else valid_r <= {valid_r[CORDIC_STEPS-1:0], i_valid};
   end
 
@@ -134,29 +135,34 @@ module skr_cordic_rotate
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The antecedent samples the reset because disable iff reads its current value,
-  // which may already be released in the clock that ignores i_valid.
+  // The antecedent samples the reset and the flush because disable iff reads their
+  // current values, which may already be released in the clock that ignores i_valid.
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_rst_n |-> ##CORDIC_LATENCY o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_valid && i_rst_n && !i_flush |-> ##CORDIC_LATENCY o_valid)
   else $error("skr_cordic_rotate: missing output");
 
   a_no_extra :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |-> ##CORDIC_LATENCY !o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      !i_valid |-> ##CORDIC_LATENCY !o_valid)
   else $error("skr_cordic_rotate: output without input");
 
   a_input_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(i_angle))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_valid |-> !$isunknown(
+      i_angle
+  ))
   else $error("skr_cordic_rotate: unknown angle");
 
   a_output_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown({o_cs, o_sn}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_valid |-> !$isunknown(
+      {o_cs, o_sn}
+  ))
   else $error("skr_cordic_rotate: unknown result");
 
   // Every component stays within 65540, a few LSBs past 2^16.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     a_unit_circle :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
         o_valid |-> (o_cs[lane] <= trig_t'(65540)) && (o_cs[lane] >= -trig_t'(65540))
                  && (o_sn[lane] <= trig_t'(65540)) && (o_sn[lane] >= -trig_t'(65540)))
     else $error("skr_cordic_rotate: result off the unit circle");

@@ -8,6 +8,7 @@ module skr_cordic_vector
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
+    input  logic               i_flush,
     input  logic               i_valid,
     input  grad_t  [LANES-1:0] i_du,
     input  grad_t  [LANES-1:0] i_dv,
@@ -86,7 +87,7 @@ module skr_cordic_vector
 
   // PIPELINE REGISTERS
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= '0;
+    if (!i_rst_n || i_flush) valid_r <= '0;
     else valid_r <= {valid_r[CORDIC_STEPS-1:0], i_valid};
   end
 
@@ -116,30 +117,33 @@ module skr_cordic_vector
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The antecedent samples the reset because disable iff reads its current value,
-  // which may already be released in the clock that ignores i_valid.
+  // The antecedent samples the reset and the flush because disable iff reads their
+  // current values, which may already be released in the clock that ignores i_valid.
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_rst_n |-> ##CORDIC_LATENCY o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_valid && i_rst_n && !i_flush |-> ##CORDIC_LATENCY o_valid)
   else $error("skr_cordic_vector: missing output");
 
   a_no_extra :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |-> ##CORDIC_LATENCY !o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      !i_valid |-> ##CORDIC_LATENCY !o_valid)
   else $error("skr_cordic_vector: output without input");
 
   a_input_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown({i_du, i_dv}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_valid |-> !$isunknown(
+      {i_du, i_dv}
+  ))
   else $error("skr_cordic_vector: unknown gradient");
 
   a_output_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_valid |-> !$isunknown(
       {o_mag, o_angle}
   ))
   else $error("skr_cordic_vector: unknown result");
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     a_mag_fits :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
         o_valid |-> !state_r[CORDIC_STEPS][lane].x[VEC_XY_W-1])
     else $error("skr_cordic_vector: magnitude beyond %0d bits", MAG_W);
   end

@@ -7,6 +7,7 @@ module skr_mult_pipe #(
 ) (
     input  logic           i_clk,
     input  logic           i_rst_n,
+    input  logic           i_flush,
     input  logic           i_valid,
     input  logic [A_W-1:0] i_a,
     input  logic [B_W-1:0] i_b,
@@ -46,7 +47,7 @@ module skr_mult_pipe #(
 
   // REGISTERS
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       part_valid_r <= 1'b0;
       sum_valid_r  <= 1'b0;
     end else begin
@@ -66,8 +67,8 @@ module skr_mult_pipe #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_product :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> ##2 o_p == P_W'((A_W + B_W)'($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_valid && !i_flush |-> ##2 o_p == P_W'((A_W + B_W)'($past(
       i_a, 2
   )) * (A_W + B_W)'($past(
       i_b, 2
@@ -75,7 +76,7 @@ module skr_mult_pipe #(
   else $error("skr_mult_pipe: wrong product");
 
   a_output_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_p))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_valid |-> !$isunknown(o_p))
   else $error("skr_mult_pipe: unknown product");
 `endif
 

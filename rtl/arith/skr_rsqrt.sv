@@ -7,6 +7,7 @@ module skr_rsqrt
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  logic                  i_flush,
     input  logic                  i_valid,
     input  rsqrt_in_t             i_a,
     input  logic      [TAG_W-1:0] i_tag,
@@ -118,6 +119,7 @@ module skr_rsqrt
     ) u_newton (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
+        .i_flush(i_flush),
         .i_valid(newton_valid[step]),
         .i_y    (newton_y[step]),
         .i_m    (newton_m[step]),
@@ -131,7 +133,7 @@ module skr_rsqrt
 
   // VALID
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       valid_norm_r  <= 1'b0;
       valid_shift_r <= 1'b0;
       valid_seed_r  <= 1'b0;
@@ -149,32 +151,35 @@ module skr_rsqrt
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The antecedent samples the reset because disable iff reads its current value,
-  // which may already be released in the clock that ignores i_valid.
+  // The antecedent samples the reset and the flush because disable iff reads their
+  // current values, which may already be released in the clock that ignores i_valid.
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_rst_n |-> ##RSQRT_LATENCY o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_valid && i_rst_n && !i_flush |-> ##RSQRT_LATENCY o_valid)
   else $error("skr_rsqrt: missing output");
 
   a_no_extra :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |-> ##RSQRT_LATENCY !o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      !i_valid |-> ##RSQRT_LATENCY !o_valid)
   else $error("skr_rsqrt: output without input");
 
   a_input_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(i_a))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_valid |-> !$isunknown(i_a))
   else $error("skr_rsqrt: unknown input");
 
   a_output_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown({o_y, o_q}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_valid |-> !$isunknown(
+      {o_y, o_q}
+  ))
   else $error("skr_rsqrt: unknown result");
 
   a_mantissa_normal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       valid_shift_r |-> (m_shift_r[RSQRT_M_W-1-:2] != 2'b00) || (m_shift_r == '0))
   else $error("skr_rsqrt: mantissa not normalized");
 
   a_result_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_valid |-> o_y[RSQRT_Y_W-1] || (o_y == '0))
   else $error("skr_rsqrt: result below one half");
 `endif

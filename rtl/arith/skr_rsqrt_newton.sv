@@ -6,6 +6,7 @@ module skr_rsqrt_newton
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  logic                  i_flush,
     input  logic                  i_valid,
     input  rsqrt_y_t              i_y,
     input  rsqrt_m_t              i_m,
@@ -51,6 +52,7 @@ module skr_rsqrt_newton
   ) u_square (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_valid(i_valid),
       .i_a    (i_y),
       .i_b    (i_y),
@@ -68,6 +70,7 @@ module skr_rsqrt_newton
   ) u_product (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_valid(square_valid),
       .i_a    (m_r[1]),
       .i_b    (t),
@@ -90,6 +93,7 @@ module skr_rsqrt_newton
   ) u_scaled (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_valid(valid_r[Y_DELAY-1]),
       .i_a    (y_r[Y_DELAY-1]),
       .i_b    (correction_r),
@@ -99,7 +103,7 @@ module skr_rsqrt_newton
 
   // DELAY LINES
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= '0;
+    if (!i_rst_n || i_flush) valid_r <= '0;
     else valid_r <= {valid_r[RSQRT_NEWTON_LATENCY-2:0], i_valid};
   end
 
@@ -137,20 +141,20 @@ module skr_rsqrt_newton
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (square_valid == valid_r[1]) && (product_valid == valid_r[3])
       && (scaled_valid == valid_r[RSQRT_NEWTON_LATENCY-1]))
   else $error("skr_rsqrt_newton: multiplier out of step with the delay lines");
 
   // The widths of u and y hold for every mantissa, which the unit testbench sweeps.
   a_product_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       product_valid |-> (product[PRODUCT_W-1:PRODUCT_SHIFT+RSQRT_U_W] == '0)
                         && (RSQRT_C_W'(u) <= THREE))
   else $error("skr_rsqrt_newton: u out of range");
 
   a_scaled_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       scaled_valid |-> scaled[SCALED_W-1:SCALED_SHIFT+RSQRT_Y_W] == '0)
   else $error("skr_rsqrt_newton: y beyond %0d bits", RSQRT_Y_W);
 `endif

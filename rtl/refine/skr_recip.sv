@@ -5,6 +5,7 @@ module skr_recip
 (
     input  logic      i_clk,
     input  logic      i_rst_n,
+    input  logic      i_flush,
     input  logic      i_valid,
     input  recip_in_t i_a,
     output logic      o_valid,
@@ -151,7 +152,7 @@ module skr_recip
     logic [4:0] valid_r;
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) valid_r <= '0;
+      if (!i_rst_n || i_flush) valid_r <= '0;
       else valid_r <= {valid_r[3:0], step_valid[step]};
     end
 
@@ -162,7 +163,7 @@ module skr_recip
 `ifndef SYNTHESIS
     // The estimate stays below 2^24 for every mantissa, so its top bit is dropped.
     a_estimate_width :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
         valid_r[3] && !next_side_r.zero |-> !next_sum[NEXT_W-1])
     else $error("skr_recip: estimate reached 2^24");
 `endif
@@ -170,7 +171,7 @@ module skr_recip
 
   // VALID PIPELINE
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       lead_valid_r <= 1'b0;
       norm_valid_r <= 1'b0;
       seed_valid_r <= 1'b0;
@@ -191,21 +192,23 @@ module skr_recip
   logic [RECIP_LATENCY-1:0] issued_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) issued_r <= '0;
+    if (!i_rst_n || i_flush) issued_r <= '0;
     else issued_r <= {issued_r[RECIP_LATENCY-2:0], i_valid};
   end
 
   a_mantissa_normalized :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       seed_valid_r && !seed_side_r.zero |-> seed_side_r.m[RECIP_M_W-1])
   else $error("skr_recip: mantissa not normalized");
 
   a_fixed_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##RECIP_LATENCY o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_valid && i_rst_n && !i_flush |-> ##RECIP_LATENCY o_valid)
   else $error("skr_recip: output missing at the fixed latency");
 
   a_no_extra_output :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> issued_r[RECIP_LATENCY-1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_valid |-> issued_r[RECIP_LATENCY-1])
   else $error("skr_recip: output without an input");
 `endif
 

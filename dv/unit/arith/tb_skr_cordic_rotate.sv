@@ -23,6 +23,7 @@ module tb_skr_cordic_rotate;
 
   logic                clk = 1'b0;
   logic                rst_n;
+  logic                flush;
   logic                in_valid;
   angle_t  [LANES-1:0] in_angle;
   logic    [TAG_W-1:0] in_tag;
@@ -37,6 +38,7 @@ module tb_skr_cordic_rotate;
   int                  passed = 0;
   int                  failed = 0;
   int                  dropped = 0;
+  int                  flushed = 0;
   int                  gap_percent;
 
   always #5 clk = ~clk;
@@ -47,6 +49,7 @@ module tb_skr_cordic_rotate;
   ) u_dut (
       .i_clk  (clk),
       .i_rst_n(rst_n),
+      .i_flush(flush),
       .i_valid(in_valid),
       .i_angle(in_angle),
       .i_tag  (in_tag),
@@ -72,6 +75,7 @@ module tb_skr_cordic_rotate;
     int total = cases.size();
     int next = 0;
     bit reset_done = 1'b0;
+    bit flush_done = 1'b0;
     while (next < total) begin
       @(posedge clk);
       // A reset halfway drops the operations in flight.
@@ -81,6 +85,16 @@ module tb_skr_cordic_rotate;
         in_valid <= 1'b1;
         repeat (3) @(posedge clk);
         rst_n    <= 1'b1;
+        in_valid <= 1'b0;
+        @(posedge clk);
+      end
+      // A flush at three quarters drops them too, and the input beside it.
+      if (!flush_done && next >= total * 3 / 4) begin
+        flush_done = 1'b1;
+        flush    <= 1'b1;
+        in_valid <= 1'b1;
+        @(posedge clk);
+        flush    <= 1'b0;
         in_valid <= 1'b0;
         @(posedge clk);
       end
@@ -133,7 +147,12 @@ module tb_skr_cordic_rotate;
         end
       end
     end
-    if (rst_n && in_valid) begin
+    if (flush) begin
+      dropped += expected.size() * LANES;
+      flushed += expected.size() * LANES;
+      expected.delete();
+    end
+    if (rst_n && !flush && in_valid) begin
       automatic expect_t entry;
       for (int lane = 0; lane < LANES; lane++) begin
         int cs;
@@ -165,6 +184,7 @@ module tb_skr_cordic_rotate;
     cases.push_back(int'($urandom_range(65535, 0)));
 
     rst_n       = 1'b0;
+    flush       = 1'b0;
     in_valid    = 1'b0;
     in_angle    = '0;
     in_tag      = '0;
@@ -178,9 +198,10 @@ module tb_skr_cordic_rotate;
       failed += expected.size() * LANES;
       $display("tb_skr_cordic_rotate: %0d operations never left the pipeline", expected.size());
     end
-    $display("tb_skr_cordic_rotate: %0d cases, %0d dropped by the reset", cases.size(), dropped);
+    $display("tb_skr_cordic_rotate: %0d cases, %0d dropped by the reset and the flush",
+             cases.size(), dropped);
     $display("tb_skr_cordic_rotate: %0d passed, %0d failed", passed, failed);
-    if (failed != 0 || passed + dropped < cases.size() || dropped == 0)
+    if (failed != 0 || passed + dropped < cases.size() || dropped == flushed || flushed == 0)
       $fatal(1, "tb_skr_cordic_rotate: FAIL");
     $display("tb_skr_cordic_rotate: PASS");
     $finish;

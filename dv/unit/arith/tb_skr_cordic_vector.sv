@@ -30,6 +30,7 @@ module tb_skr_cordic_vector;
 
   logic                   clk = 1'b0;
   logic                   rst_n;
+  logic                   flush;
   logic                   in_valid;
   grad_t      [LANES-1:0] in_du;
   grad_t      [LANES-1:0] in_dv;
@@ -45,6 +46,7 @@ module tb_skr_cordic_vector;
   int                     passed = 0;
   int                     failed = 0;
   int                     dropped = 0;
+  int                     flushed = 0;
   int                     gap_percent;
 
   always #5 clk = ~clk;
@@ -55,6 +57,7 @@ module tb_skr_cordic_vector;
   ) u_dut (
       .i_clk  (clk),
       .i_rst_n(rst_n),
+      .i_flush(flush),
       .i_valid(in_valid),
       .i_du   (in_du),
       .i_dv   (in_dv),
@@ -125,6 +128,7 @@ module tb_skr_cordic_vector;
     int total = cases.size();
     int next = 0;
     bit reset_done = 1'b0;
+    bit flush_done = 1'b0;
     while (next < total) begin
       @(posedge clk);
       // A reset halfway drops the operations in flight.
@@ -134,6 +138,16 @@ module tb_skr_cordic_vector;
         in_valid <= 1'b1;
         repeat (3) @(posedge clk);
         rst_n    <= 1'b1;
+        in_valid <= 1'b0;
+        @(posedge clk);
+      end
+      // A flush at three quarters drops them too, and the input beside it.
+      if (!flush_done && next >= total * 3 / 4) begin
+        flush_done = 1'b1;
+        flush    <= 1'b1;
+        in_valid <= 1'b1;
+        @(posedge clk);
+        flush    <= 1'b0;
         in_valid <= 1'b0;
         @(posedge clk);
       end
@@ -192,7 +206,12 @@ module tb_skr_cordic_vector;
         end
       end
     end
-    if (rst_n && in_valid) begin
+    if (flush) begin
+      dropped += expected.size() * LANES;
+      flushed += expected.size() * LANES;
+      expected.delete();
+    end
+    if (rst_n && !flush && in_valid) begin
       automatic expect_t entry;
       for (int lane = 0; lane < LANES; lane++) begin
         int magnitude;
@@ -228,6 +247,7 @@ module tb_skr_cordic_vector;
     end
 
     rst_n       = 1'b0;
+    flush       = 1'b0;
     in_valid    = 1'b0;
     in_du       = '0;
     in_dv       = '0;
@@ -242,9 +262,10 @@ module tb_skr_cordic_vector;
       failed += expected.size() * LANES;
       $display("tb_skr_cordic_vector: %0d operations never left the pipeline", expected.size());
     end
-    $display("tb_skr_cordic_vector: %0d cases, %0d dropped by the reset", cases.size(), dropped);
+    $display("tb_skr_cordic_vector: %0d cases, %0d dropped by the reset and the flush",
+             cases.size(), dropped);
     $display("tb_skr_cordic_vector: %0d passed, %0d failed", passed, failed);
-    if (failed != 0 || passed + dropped < cases.size() || dropped == 0)
+    if (failed != 0 || passed + dropped < cases.size() || dropped == flushed || flushed == 0)
       $fatal(1, "tb_skr_cordic_vector: FAIL");
     $display("tb_skr_cordic_vector: PASS");
     $finish;

@@ -25,6 +25,7 @@ module tb_skr_rsqrt;
 
   logic                  clk = 1'b0;
   logic                  rst_n;
+  logic                  flush;
   logic                  in_valid;
   rsqrt_in_t             in_a;
   logic      [TAG_W-1:0] in_tag;
@@ -39,6 +40,7 @@ module tb_skr_rsqrt;
   int                    passed = 0;
   int                    failed = 0;
   int                    dropped = 0;
+  int                    flushed = 0;
   int                    gap_percent;
 
   always #5 clk = ~clk;
@@ -48,6 +50,7 @@ module tb_skr_rsqrt;
   ) u_dut (
       .i_clk  (clk),
       .i_rst_n(rst_n),
+      .i_flush(flush),
       .i_valid(in_valid),
       .i_a    (in_a),
       .i_tag  (in_tag),
@@ -100,6 +103,7 @@ module tb_skr_rsqrt;
     int total = cases.size();
     int next = 0;
     bit reset_done = 1'b0;
+    bit flush_done = 1'b0;
     while (next < total) begin
       @(posedge clk);
       // A reset halfway drops the operations in flight.
@@ -109,6 +113,16 @@ module tb_skr_rsqrt;
         in_valid <= 1'b1;
         repeat (3) @(posedge clk);
         rst_n    <= 1'b1;
+        in_valid <= 1'b0;
+        @(posedge clk);
+      end
+      // A flush at three quarters drops them too, and the input beside it.
+      if (!flush_done && next >= total * 3 / 4) begin
+        flush_done = 1'b1;
+        flush    <= 1'b1;
+        in_valid <= 1'b1;
+        @(posedge clk);
+        flush    <= 1'b0;
         in_valid <= 1'b0;
         @(posedge clk);
       end
@@ -155,7 +169,12 @@ module tb_skr_rsqrt;
         end
       end
     end
-    if (rst_n && in_valid) begin
+    if (flush) begin
+      dropped += expected.size();
+      flushed += expected.size();
+      expected.delete();
+    end
+    if (rst_n && !flush && in_valid) begin
       automatic expect_t entry;
       int y;
       int q;
@@ -191,6 +210,7 @@ module tb_skr_rsqrt;
     end
 
     rst_n       = 1'b0;
+    flush       = 1'b0;
     in_valid    = 1'b0;
     in_a        = '0;
     in_tag      = '0;
@@ -204,9 +224,10 @@ module tb_skr_rsqrt;
       failed += expected.size();
       $display("tb_skr_rsqrt: %0d operations never left the pipeline", expected.size());
     end
-    $display("tb_skr_rsqrt: %0d cases, %0d dropped by the reset", cases.size(), dropped);
+    $display("tb_skr_rsqrt: %0d cases, %0d dropped by the reset and the flush", cases.size(),
+             dropped);
     $display("tb_skr_rsqrt: %0d passed, %0d failed", passed, failed);
-    if (failed != 0 || passed + dropped != cases.size() || dropped == 0)
+    if (failed != 0 || passed + dropped != cases.size() || dropped == flushed || flushed == 0)
       $fatal(1, "tb_skr_rsqrt: FAIL");
     $display("tb_skr_rsqrt: PASS");
     $finish;

@@ -22,6 +22,7 @@ module tb_skr_recip;
 
   logic clk;
   logic rst_n;
+  logic flush;
   logic in_valid;
   recip_in_t in_a;
   logic out_valid;
@@ -33,12 +34,14 @@ module tb_skr_recip;
   longint unsigned cycle;
   int passed;
   int failed;
+  int flushed;
   int seed;
   int gap_percent;
 
   skr_recip u_dut (
       .i_clk  (clk),
       .i_rst_n(rst_n),
+      .i_flush(flush),
       .i_valid(in_valid),
       .i_a    (in_a),
       .o_valid(out_valid),
@@ -130,6 +133,23 @@ module tb_skr_recip;
     in_valid = 1'b0;
   endtask
 
+  // FLUSH
+  // A burst every clock, then a flush with one more input beside it. Nothing
+  // in flight may come out afterwards.
+  task automatic flush_burst();
+    for (int index = 0; index < RECIP_LATENCY / 2; index++)
+      stimulus.push_back(random_bits(RECIP_IN_W));
+    gap_percent = 0;
+    drive();
+    flush = 1'b1;
+    in_valid = 1'b1;
+    in_a = recip_in_t'(random_bits(RECIP_IN_W));
+    @(negedge clk);
+    flush = 1'b0;
+    in_valid = 1'b0;
+    repeat (RECIP_LATENCY + 2) @(posedge clk);
+  endtask
+
   // MONITOR
   always @(posedge clk) begin
     expect_t item;
@@ -151,6 +171,10 @@ module tb_skr_recip;
         end
       end
     end
+    if (flush) begin
+      flushed += expected.size();
+      expected.delete();
+    end
   end
 
   initial begin
@@ -159,7 +183,9 @@ module tb_skr_recip;
     void'($urandom(seed));
     passed = 0;
     failed = 0;
+    flushed = 0;
     cycle = 0;
+    flush = 1'b0;
     in_valid = 1'b0;
     in_a = '0;
     rst_n = 1'b0;
@@ -173,6 +199,10 @@ module tb_skr_recip;
     gap_percent = 40;
     build_stimulus();
     drive();
+    flush_burst();
+    gap_percent = 20;
+    build_stimulus();
+    drive();
 
     drain = 0;
     while (expected.size() != 0 && drain < DRAIN_LIMIT) begin
@@ -184,8 +214,9 @@ module tb_skr_recip;
       failed += expected.size();
       $display("FAIL %0d inputs without an output", expected.size());
     end
-    $display("tb_skr_recip: %0d passed, %0d failed", passed, failed);
-    if (failed != 0 || passed == 0) $error("tb_skr_recip: FAILED");
+    $display("tb_skr_recip: %0d passed, %0d failed, %0d dropped by the flush", passed, failed,
+             flushed);
+    if (failed != 0 || passed == 0 || flushed == 0) $error("tb_skr_recip: FAILED");
     $finish;
   end
 
