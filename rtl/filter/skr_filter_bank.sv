@@ -5,6 +5,7 @@ module skr_filter_bank
 (
     input  logic         i_clk,
     input  logic         i_rst_n,
+    input  logic         i_flush,
     input  logic         i_freeze,
     input  kernel_bank_t i_kernels,
     input  logic         i_pix_valid,
@@ -33,6 +34,7 @@ module skr_filter_bank
   skr_filter_vert u_vert (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
       .i_freeze   (i_freeze),
       .i_kernels  (kernels_r),
       .i_pix_valid(i_pix_valid),
@@ -47,6 +49,7 @@ module skr_filter_bank
   skr_filter_horz u_horz (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
+      .i_flush  (i_flush),
       .i_freeze (i_freeze),
       .i_kernels(kernels_r),
       .i_valid  (vert_valid),
@@ -73,15 +76,17 @@ module skr_filter_bank
   end
 
   a_kernel_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pix_valid |-> &kernel_ok)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_pix_valid |-> &kernel_ok)
   else $error("skr_filter_bank: a kernel does not sum to 65,536");
 
   a_kernels_static :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_idle |-> $stable(i_kernels))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !o_idle |-> $stable(
+      i_kernels
+  ))
   else $error("skr_filter_bank: kernels changed while samples were in the pipeline");
 
   a_idle_means_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> !o_g_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_idle |-> !o_g_valid)
   else $error("skr_filter_bank: idle with a valid output");
 `endif
 

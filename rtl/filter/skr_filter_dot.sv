@@ -5,6 +5,7 @@ module skr_filter_dot
 (
     input  logic     i_clk,
     input  logic     i_rst_n,
+    input  logic     i_flush,
     input  logic     i_freeze,
     input  logic     i_valid,
     // The centre tap is a sample, so its top bit is never read.
@@ -32,7 +33,7 @@ module skr_filter_dot
 
   // VALID PIPELINE
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       mul_valid_r    <= 1'b0;
       reduce_valid_r <= 1'b0;
       sum_valid_r    <= 1'b0;
@@ -81,11 +82,14 @@ module skr_filter_dot
   end
 
   a_sum_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_sum))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_valid |-> !$isunknown(
+      o_sum
+  ))
   else $error("skr_filter_dot: unknown sum");
 
   a_hold_on_freeze :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_freeze |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_freeze && !i_flush |=> $stable(
       o_valid
   ) && $stable(
       o_sum

@@ -5,6 +5,7 @@ module skr_filter_horz
 (
     input  logic         i_clk,
     input  logic         i_rst_n,
+    input  logic         i_flush,
     input  logic         i_freeze,
     input  kernel_bank_t i_kernels,
     input  logic         i_valid,
@@ -78,7 +79,7 @@ module skr_filter_horz
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) pre_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) pre_valid_r <= 1'b0;
     else if (!i_freeze) pre_valid_r <= emits;
   end
 
@@ -95,6 +96,7 @@ module skr_filter_horz
       skr_filter_dot u_dot (
           .i_clk   (i_clk),
           .i_rst_n (i_rst_n),
+          .i_flush(i_flush),
           .i_freeze(i_freeze),
           .i_valid (pre_valid_r),
           .i_taps  (pre_taps_r[scale][lane]),
@@ -107,7 +109,7 @@ module skr_filter_horz
 
   // POSITION ALONGSIDE THE DOT STAGES
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) tag_valid_r <= '0;
+    if (!i_rst_n || i_flush) tag_valid_r <= '0;
     else if (!i_freeze) tag_valid_r <= {tag_valid_r[DOT_STAGES-2:0], pre_valid_r};
   end
 
@@ -141,22 +143,23 @@ module skr_filter_horz
   col_t next_col_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) next_col_r <= '0;
+    if (!i_rst_n || i_flush) next_col_r <= '0;
     else if (!i_freeze && o_g_valid) next_col_r <= o_g.col + col_t'(NUM_LANES);
   end
 
   a_stripe_starts_in_preroll :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_tag.sos |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_valid && i_tag.sos |->
       i_tag.sol && (i_tag.row == -row_t'(FILTER_REACH)))
   else $error("skr_filter_horz: stripe does not begin at the first preroll row");
 
   a_marker_matches_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_valid |->
       i_tag.sol == (i_tag.pair == '0))
   else $error("skr_filter_horz: row marker and pair index disagree");
 
   a_hold_on_freeze :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_freeze |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_freeze && !i_flush |=> $stable(
       o_g_valid
   ) && $stable(
       o_g
@@ -164,26 +167,26 @@ module skr_filter_horz
   else $error("skr_filter_horz: output moved while frozen");
 
   a_even_column :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_g_valid |-> !o_g.col[0])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_g_valid |-> !o_g.col[0])
   else $error("skr_filter_horz: lane 0 at an odd column");
 
   a_row_starts_at_margin :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_g_valid && o_g.sol |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_g_valid && o_g.sol |->
       o_g.col == col_t'(o_g.x0) - col_t'(GAUSS_MARGIN))
   else $error("skr_filter_horz: row does not begin 40 columns left of the interior");
 
   a_columns_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_g_valid && !o_g.sol |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_g_valid && !o_g.sol |->
       o_g.col == next_col_r)
   else $error("skr_filter_horz: output columns out of order");
 
   a_row_ends_at_margin :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_g_valid && o_g.eol |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_g_valid && o_g.eol |->
       o_g.col == col_t'(o_g.xe) + col_t'(GAUSS_MARGIN - NUM_LANES))
   else $error("skr_filter_horz: row does not end 40 columns right of the interior");
 
   a_dots_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dot_valid == {
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) dot_valid == {
       (NUM_SCALES * NUM_LANES) {o_g_valid}
   })
   else $error("skr_filter_horz: dot products out of step with the position pipeline");

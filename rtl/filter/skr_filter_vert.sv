@@ -5,6 +5,7 @@ module skr_filter_vert
 (
     input  logic         i_clk,
     input  logic         i_rst_n,
+    input  logic         i_flush,
     input  logic         i_freeze,
     input  kernel_bank_t i_kernels,
     input  logic         i_pix_valid,
@@ -76,7 +77,7 @@ module skr_filter_vert
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) in_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) in_valid_r <= 1'b0;
     else if (!i_freeze) in_valid_r <= i_pix_valid;
   end
 
@@ -151,7 +152,7 @@ module skr_filter_vert
   assign line_rd_data = read_side_r ? side_word_r : half_rd_data[read_half_r];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) line_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) line_valid_r <= 1'b0;
     else if (!i_freeze) line_valid_r <= in_valid_r;
   end
 
@@ -174,7 +175,7 @@ module skr_filter_vert
   assign line_emits = line_valid_r && (line_tag_r.row >= row_t'(FILTER_REACH));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) column_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) column_valid_r <= 1'b0;
     else if (!i_freeze) column_valid_r <= line_emits;
   end
 
@@ -195,7 +196,7 @@ module skr_filter_vert
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) pre_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) pre_valid_r <= 1'b0;
     else if (!i_freeze) pre_valid_r <= column_valid_r;
   end
 
@@ -212,6 +213,7 @@ module skr_filter_vert
       skr_filter_dot u_dot (
           .i_clk   (i_clk),
           .i_rst_n (i_rst_n),
+          .i_flush(i_flush),
           .i_freeze(i_freeze),
           .i_valid (pre_valid_r),
           .i_taps  (pre_taps_r[lane]),
@@ -224,7 +226,7 @@ module skr_filter_vert
 
   // POSITION ALONGSIDE THE DOT STAGES
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) tag_valid_r <= '0;
+    if (!i_rst_n || i_flush) tag_valid_r <= '0;
     else if (!i_freeze) tag_valid_r <= {tag_valid_r[DOT_STAGES-2:0], pre_valid_r};
   end
 
@@ -246,31 +248,33 @@ module skr_filter_vert
   pair_idx_t next_pair_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) next_pair_r <= '0;
+    if (!i_rst_n || i_flush) next_pair_r <= '0;
     else if (!i_freeze && i_pix_valid) next_pair_r <= in_tag_nxt.pair + 1'b1;
   end
 
   a_pair_in_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pix_valid |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_pix_valid |->
       (in_offset >= 0) && (in_offset < col_t'(MAX_ROW_PIXELS)) && !in_offset[0])
   else $error("skr_filter_vert: pair outside the stripe row or lane 0 at an odd column");
 
   a_row_starts_at_halo :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pix_valid && i_pix.sol |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_pix_valid && i_pix.sol |->
       in_tag_nxt.pair == '0)
   else $error("skr_filter_vert: row does not begin at the halo edge");
 
   a_pairs_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pix_valid && !i_pix.sol |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_pix_valid && !i_flush && !i_pix.sol |->
       in_tag_nxt.pair == next_pair_r)
   else $error("skr_filter_vert: pair out of order");
 
   a_line_held_on_freeze :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_freeze |-> !line_rd_en && !line_wr_en)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_freeze |-> !line_rd_en && !line_wr_en)
   else $error("skr_filter_vert: line buffer enabled while frozen");
 
   a_line_no_collision :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       !(line_rd_en && line_wr_en && (in_tag_r.pair == line_tag_r.pair)))
   else $error("skr_filter_vert: line buffer read and write of one address");
 
@@ -279,7 +283,7 @@ module skr_filter_vert
   else $error("skr_filter_vert: side register replaced while it is read");
 
   a_dots_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dot_valid == {
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) dot_valid == {
       (NUM_SCALES * NUM_LANES) {o_valid}
   })
   else $error("skr_filter_vert: dot products out of step with the position pipeline");

@@ -7,9 +7,12 @@ module tb_skr_filter_bank;
   localparam int unsigned BUBBLE_PERCENT = 8;
   localparam int unsigned FREEZE_PERCENT = 3;
   localparam int unsigned FREEZE_MAX = 7;
+  localparam int unsigned CUT_MIN = 2700;  // pairs before the flush, past the first outputs
+  localparam int unsigned CUT_SPREAD = 1000;
 
   logic            clk;
   logic            rst_n;
+  logic            flush;
   logic            freeze;
   logic            pix_valid;
   pix_pair_t       pix;
@@ -30,6 +33,10 @@ module tb_skr_filter_bank;
   longint unsigned bubbles;
   longint unsigned frozen_with_data;
   longint unsigned kernel_loads;
+  longint unsigned cut_outputs;
+  int unsigned     cut_left;
+  pix_pair_t       held             [$];
+  bit              dumping;
   int unsigned     freeze_left;
   logic            freeze_last;
   logic            g_valid_last;
@@ -38,6 +45,7 @@ module tb_skr_filter_bank;
   skr_filter_bank u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
+      .i_flush    (flush),
       .i_freeze   (freeze),
       .i_kernels  (kernels),
       .i_pix_valid(pix_valid),
@@ -92,6 +100,39 @@ module tb_skr_filter_bank;
     end while (!idle);
   endtask
 
+  task automatic send(input pix_pair_t payload);
+    while (bubble_now()) begin
+      present(1'b0, payload);
+      bubbles++;
+    end
+    present(1'b1, payload);
+    pairs_in++;
+  endtask
+
+  // FLUSH IN MID-TRAFFIC
+  // The first frame is cut by a flush, with a pair on the input and outputs on
+  // the way, and then given again from its start. Outputs before the flush are
+  // not dumped.
+  task automatic flush_and_replay(input pix_pair_t payload);
+    if (idle) begin
+      $error("FAIL tb_skr_filter_bank: idle before the flush");
+      errors++;
+    end
+    flush     <= 1'b1;
+    pix_valid <= 1'b1;
+    pix       <= payload;
+    @(posedge clk);
+    flush     <= 1'b0;
+    pix_valid <= 1'b0;
+    @(posedge clk);
+    if (!idle || g_valid) begin
+      $error("FAIL tb_skr_filter_bank: not idle in the clock after the flush");
+      errors++;
+    end
+    dumping = 1'b1;
+    while (held.size() != 0) send(held.pop_front());
+  endtask
+
   task automatic read_kernels();
     int value;
     for (int scale = 0; scale < NUM_SCALES; scale++) begin
@@ -138,7 +179,10 @@ module tb_skr_filter_bank;
     pairs_in = 0;
     bubbles = 0;
     kernel_loads = 0;
+    cut_left = CUT_MIN + $urandom_range(CUT_SPREAD);
+    dumping = 1'b0;
     rst_n = 1'b0;
+    flush = 1'b0;
     pix_valid = 1'b0;
     pix = '0;
     kernels = '0;
@@ -151,6 +195,8 @@ module tb_skr_filter_bank;
         $fatal(1, "FAIL tb_skr_filter_bank: stimulus ends early");
       if (kind == "E") break;
       if (kind == "K") begin
+        if (held.size() != 0)
+          $fatal(1, "FAIL tb_skr_filter_bank: first frame shorter than the cut");
         // New kernels only once every sample of the old ones has left.
         wait_idle();
         read_kernels();
@@ -158,12 +204,12 @@ module tb_skr_filter_bank;
         @(posedge clk);
       end else if (kind == "P") begin
         read_pair(payload);
-        while (bubble_now()) begin
-          present(1'b0, payload);
-          bubbles++;
+        send(payload);
+        if (cut_left != 0) begin
+          held.push_back(payload);
+          cut_left--;
+          if (cut_left == 0) flush_and_replay(payload);
         end
-        present(1'b1, payload);
-        pairs_in++;
       end else begin
         $fatal(1, "FAIL tb_skr_filter_bank: unknown record %s", kind);
       end
@@ -176,8 +222,9 @@ module tb_skr_filter_bank;
              pairs_out, kernel_loads);
     $display("tb_skr_filter_bank: %0d bubbles, %0d frozen clocks with an output waiting", bubbles,
              frozen_with_data);
+    $display("tb_skr_filter_bank: %0d pairs out before the flush", cut_outputs);
     // A run without bubbles, freezes or outputs would check nothing of the stream rules.
-    if (bubbles == 0 || frozen_with_data == 0 || pairs_out == 0) errors++;
+    if (bubbles == 0 || frozen_with_data == 0 || pairs_out == 0 || cut_outputs == 0) errors++;
     errors += monitor_errors;
     if (errors != 0) $fatal(1, "FAIL tb_skr_filter_bank: %0d errors", errors);
     $display("DONE tb_skr_filter_bank");
@@ -195,12 +242,14 @@ module tb_skr_filter_bank;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      cut_outputs      <= 0;
       pairs_out        <= 0;
       frozen_with_data <= 0;
       monitor_errors   <= 0;
       freeze_last      <= 1'b0;
     end else begin
-      if (g_valid && !freeze) begin
+      if (g_valid && !freeze && !dumping) cut_outputs <= cut_outputs + 1;
+      if (g_valid && !freeze && dumping) begin
         $fwrite(dump_fd, "%0d %0d %0d %0d %0d %0d %0d %0d", g.sos, g.eos, g.sol, g.eol, g.x0, g.xe,
                 out_row, out_col);
         for (int scale = 0; scale < NUM_SCALES; scale++) begin
