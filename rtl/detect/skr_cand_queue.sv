@@ -9,6 +9,7 @@ module skr_cand_queue
 ) (
     input  logic  i_clk,
     input  logic  i_rst_n,
+    input  logic  i_flush,
     input  logic  i_push,
     input  cand_t i_cand,
     output logic  o_space,       // a push is taken this clock
@@ -52,7 +53,7 @@ module skr_cand_queue
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       count_r      <= '0;
       stored_r     <= '0;
       wr_ptr_r     <= '0;
@@ -97,32 +98,33 @@ module skr_cand_queue
   end
 
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_space)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_push |-> o_space)
   else $error("skr_cand_queue: push into a full queue");
 
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FULL_COUNT)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) count_r <= FULL_COUNT)
   else $error("skr_cand_queue: occupancy above depth");
 
   a_count_split :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       count_r == stored_r + COUNT_W'(head_valid_r))
   else $error("skr_cand_queue: occupancy mismatch");
 
   a_pointers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       ADDR_W'(wr_ptr_r - rd_ptr_r) == ADDR_W'(stored_r))
   else $error("skr_cand_queue: pointers disagree with occupancy");
 
   a_head_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cand_valid && !i_cand_ready |=> o_cand_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_cand_valid && !i_cand_ready && !i_flush |=> o_cand_valid && $stable(
       o_cand
   ))
   else $error("skr_cand_queue: head changed while waiting");
 
   a_room_low :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_room_low == (count_r > LOW_COUNT))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_room_low == (count_r > LOW_COUNT))
   else $error("skr_cand_queue: freeze request disagrees with occupancy");
 `endif
 

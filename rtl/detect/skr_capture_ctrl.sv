@@ -7,6 +7,7 @@ module skr_capture_ctrl
 ) (
     input  logic       i_clk,
     input  logic       i_rst_n,
+    input  logic       i_flush,
     input  logic       i_freeze,
     input  logic       i_shift,
     input  cand_mask_t i_flags,           // pair that just left the comparator array
@@ -25,7 +26,7 @@ module skr_capture_ctrl
   cand_mask_t flag_r[FLAGGED];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       for (int pos = 0; pos < FLAGGED; pos++) flag_r[pos] <= '0;
     end else if (i_shift) begin
       flag_r[0] <= i_flags;
@@ -51,7 +52,7 @@ module skr_capture_ctrl
   assign pend_nxt = i_shift ? flag_r[FLAGGED-1] : pend_left;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) pend_r <= '0;
+    if (!i_rst_n || i_flush) pend_r <= '0;
     else pend_r <= pend_nxt;
   end
 
@@ -85,7 +86,7 @@ module skr_capture_ctrl
   assign req_nxt = (multi != '0) || i_queue_room_low;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       req_r      <= 1'b0;
       req_prev_r <= 1'b0;
     end else begin
@@ -104,24 +105,24 @@ module skr_capture_ctrl
   end
 
   a_no_lost_candidate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_shift |-> (pend_left == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_shift |-> (pend_left == '0))
   else $error("skr_capture_ctrl: candidate left the capture position unwritten");
 
   a_one_capture :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       !i_shift |-> ((pend_r & ~pend_nxt) == (o_write ? o_sel : '0)))
   else $error("skr_capture_ctrl: more than one capture in a clock");
 
   a_capture_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_sel))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(o_sel))
   else $error("skr_capture_ctrl: capture select not one-hot");
 
   a_shift_only_unfrozen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_shift |-> !i_freeze)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_shift |-> !i_freeze)
   else $error("skr_capture_ctrl: window moved while frozen");
 
   a_request_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(req_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !$isunknown(req_r))
   else $error("skr_capture_ctrl: unknown freeze request");
 `endif
 

@@ -5,6 +5,7 @@ module skr_detect
 (
     input  logic               i_clk,
     input  logic               i_rst_n,
+    input  logic               i_flush,
     input  logic               i_freeze,
     input  dim_t               i_frame_w,
     input  dim_t               i_frame_h,
@@ -92,7 +93,7 @@ module skr_detect
   dim_t dog_xe_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       dog_valid_r <= 1'b0;
       dog_store_r <= 1'b0;
     end else if (advance) begin
@@ -157,7 +158,7 @@ module skr_detect
   col_t col_col_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       col_valid_r <= 1'b0;
       col_test_r  <= '0;
     end else if (advance) begin
@@ -250,7 +251,7 @@ module skr_detect
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       for (int pos = 0; pos <= TEST_POS; pos++) win_test_r[pos] <= '0;
     end else if (shift) begin
       win_test_r[0] <= col_test_r;
@@ -274,6 +275,7 @@ module skr_detect
   skr_extremum u_extremum (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
       .i_shift      (shift),
       .i_window     (test_cols),
       .i_test       (win_test_r[TEST_POS]),
@@ -306,6 +308,7 @@ module skr_detect
   ) u_capture (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_flush         (i_flush),
       .i_freeze        (i_freeze),
       .i_shift         (shift),
       .i_flags         (flag_first),
@@ -361,6 +364,7 @@ module skr_detect
   ) u_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
       .i_push      (cap_write),
       .i_cand      (cap_cand),
       .o_space     (queue_space),
@@ -386,11 +390,12 @@ module skr_detect
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_capture_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_write |-> (cap_cand.level != 2'd0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      cap_write |-> (cap_cand.level != 2'd0))
   else $error("skr_detect: captured level 0");
 
   a_test_window_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (win_test_r[TEST_POS] != '0) |->
       (win_row_r[TEST_POS-1] == win_row_r[TEST_POS]) &&
       (win_row_r[TEST_POS+1] == win_row_r[TEST_POS]) &&
@@ -399,7 +404,7 @@ module skr_detect
   else $error("skr_detect: tested window spans two rows");
 
   a_capture_window_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (pend != '0) |->
       (win_row_r[CAPTURE_POS-1] == win_row_r[CAPTURE_POS]) &&
       (win_row_r[CAPTURE_POS+1] == win_row_r[CAPTURE_POS]) &&
@@ -408,7 +413,7 @@ module skr_detect
   else $error("skr_detect: captured window spans two rows");
 
   a_interior_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       advance && i_g_valid && in_store && !in_edge |->
       (in_offset >= 0) && (in_offset < pos_t'(NUM_LANES * LINE_PAIRS)))
   else $error("skr_detect: interior pair outside the line buffer");
@@ -418,27 +423,31 @@ module skr_detect
   assign front_flags = {dog_valid_r, col_valid_r, win_test_r[0]};
 
   a_frozen_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_freeze |=> $stable(front_flags))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_freeze && !i_flush |=> $stable(
+      front_flags
+  ))
   else $error("skr_detect: front register moved while frozen");
 
   a_row_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       advance && i_g_valid && i_g.sol |-> pos_t'(i_g.col) == pos_t'(i_g.x0) - pos_t'(GAUSS_MARGIN))
   else $error("skr_detect: row does not start at x0 - 40");
 
   a_row_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       advance && i_g_valid && i_g.eol |->
       pos_t'(i_g.col) == pos_t'(i_g.xe) + pos_t'(GAUSS_MARGIN - NUM_LANES))
   else $error("skr_detect: row does not end at xe + 39");
 
   a_stripe_markers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       advance && i_g_valid |-> (!i_g.sos || (i_g.sol && i_g.row == '0)) && (!i_g.eos || i_g.eol))
   else $error("skr_detect: stripe marker off a row boundary");
 
   a_even_column :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) advance && i_g_valid |-> !i_g.col[0])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      advance && i_g_valid |-> !i_g.col[0])
   else $error("skr_detect: lane 0 at an odd column");
 `endif
 

@@ -5,6 +5,7 @@ module skr_extremum
 (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    input  logic                       i_flush,
     input  logic                       i_shift,
     input  dog_stack_t [TEST_COLS-1:0] i_window,       // columns m - 1 to m + 2
     input  logic       [NUM_LANES-1:0] i_test,         // centre pair may hold candidates
@@ -51,7 +52,7 @@ module skr_extremum
 
   // RESULT REGISTERS
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) qual_r <= '0;
+    if (!i_rst_n || i_flush) qual_r <= '0;
     else if (i_shift) qual_r <= qual_nxt;
   end
 
@@ -69,16 +70,17 @@ module skr_extremum
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_thresholds_ordered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_contrast_lo <= i_contrast_hi)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_contrast_lo <= i_contrast_hi)
   else $error("skr_extremum: contrast thresholds out of order");
 
   a_qual_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(qual_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !$isunknown(qual_r))
   else $error("skr_extremum: unknown qualifier");
 
   for (genvar cand = 0; cand < NUM_CANDS; cand++) begin : g_check
     a_not_both :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
         qual_r[cand] |-> !((&above_r[cand]) && (&below_r[cand])))
     else $error("skr_extremum: sample flagged as maximum and minimum");
   end

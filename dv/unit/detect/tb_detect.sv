@@ -11,6 +11,7 @@ module tb_detect;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic flush = 1'b0;
 
   always #5 clk = ~clk;
 
@@ -88,6 +89,7 @@ module tb_detect;
   skr_detect u_dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
+      .i_flush     (flush),
       .i_freeze    (freeze),
       .i_frame_w   (frame_w),
       .i_frame_h   (frame_h),
@@ -123,6 +125,7 @@ module tb_detect;
   assign freeze = freeze_r;
 
   // PRODUCER
+  // The filter bank is flushed with the detector, so its output falls at once.
   int bubble_percent;
   int pair_index;
   int pair_end;
@@ -134,7 +137,10 @@ module tb_detect;
       other_req <= 1'b0;
     end else begin
       other_req <= ($urandom_range(99) < other_percent);
-      if (!freeze) begin
+      if (flush) begin
+        g_valid <= 1'b0;
+        g       <= '0;
+      end else if (!freeze) begin
         if (pair_index < pair_end && $urandom_range(99) >= bubble_percent) begin
           g_valid <= 1'b1;
           g <= stream[pair_index];
@@ -208,6 +214,39 @@ module tb_detect;
       $error("tb_detect: idle with a candidate");
   end
 
+  // FLUSH IN MID-TRAFFIC
+  // Half of a pass goes in, then a flush with a pair on the input. The detector must be
+  // idle with an empty queue in the next clock.
+  int cuts_with_queue;
+
+  task automatic cut_pass(input int first_pair, input int first_cand, input int pairs);
+    int clocks;
+    cand_index <= first_cand;
+    pair_index <= first_pair;
+    pair_end   <= first_pair + pairs;
+    @(posedge clk);
+    clocks = 0;
+    while (pair_index < first_pair + pairs / 2 && clocks < TIMEOUT) begin
+      @(posedge clk);
+      clocks++;
+    end
+    if (idle) begin
+      $error("tb_detect: idle when the flush was given");
+      errors++;
+    end
+    if (!u_dut.queue_empty) cuts_with_queue++;
+    flush <= 1'b1;
+    pair_end <= pair_index;
+    @(posedge clk);
+    flush <= 1'b0;
+    @(posedge clk);
+    if (!idle || cand_valid || freeze_req || u_dut.pend != '0) begin
+      $error("tb_detect: not idle in the clock after the flush");
+      errors++;
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
   // SEQUENCE
   initial begin
     int seed;
@@ -229,6 +268,7 @@ module tb_detect;
     frozen_clocks = 0;
     multi_freezes = 0;
     room_low_clocks = 0;
+    cuts_with_queue = 0;
     bubble_percent = 0;
     other_percent = 0;
     ready_percent = 100;
@@ -260,6 +300,7 @@ module tb_detect;
       octave   <= 2'(pass_octave[pass]);
       contrast <= 16'(pass_contrast[pass]);
       repeat (4) @(posedge clk);
+      if (round == 1) cut_pass(first_pair, first_cand, pass_pairs[pass]);
       pulses <= 0;
       cand_index <= first_cand;
       pair_index <= first_pair;
@@ -293,6 +334,11 @@ module tb_detect;
     $display(
         "tb_detect: most candidates at capture %0d, frozen clocks %0d, %0d with several at capture, %0d with the queue nearly full",
         max_per_pair, frozen_clocks, multi_freezes, room_low_clocks);
+    $display("tb_detect: %0d flushes with candidates queued", cuts_with_queue);
+    if (cuts_with_queue == 0) begin
+      $error("tb_detect: no flush met a queued candidate");
+      errors++;
+    end
     if (max_per_pair < 2 || multi_freezes == 0 || room_low_clocks == 0) begin
       $error(
           "tb_detect: the case did not reach several candidates at capture and a nearly full queue");

@@ -4,6 +4,7 @@ module fv_capture_ctrl
   import skr_detect_pkg::*;
 (
     input logic       i_clk,
+    input logic       i_flush,       // at any clock, as a stop would give it
     input logic       i_other_req,   // requests of the other units
     input logic       i_pair_valid,
     input cand_mask_t i_flags,
@@ -40,8 +41,9 @@ module fv_capture_ctrl
 
   assign shift = !freeze_r && i_pair_valid;
 
+  // The flush clears the comparator flags and the queue, but not the freeze network.
   always_ff @(posedge i_clk) begin
-    if (!rst_n_r) flags_r <= '0;
+    if (!rst_n_r || i_flush) flags_r <= '0;
     else if (shift) flags_r <= i_flags;
   end
 
@@ -58,7 +60,7 @@ module fv_capture_ctrl
   assign count_nxt = count_r + COUNT_W'(write) - COUNT_W'(pop);
 
   always_ff @(posedge i_clk) begin
-    if (!rst_n_r) begin
+    if (!rst_n_r || i_flush) begin
       count_r    <= '0;
       room_low_r <= 1'b0;
     end else begin
@@ -77,6 +79,7 @@ module fv_capture_ctrl
   ) u_ctrl (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n_r),
+      .i_flush         (i_flush),
       .i_freeze        (freeze_r),
       .i_shift         (shift),
       .i_flags         (flags_r),
