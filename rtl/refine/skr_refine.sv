@@ -5,6 +5,7 @@ module skr_refine
 (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
+    input  logic                     i_flush,
     input  logic        [      15:0] i_contrast,    // T_c, held while a candidate is inside
     input  logic        [EDGE_W-1:0] i_edge_ratio,  // E, held likewise
     input  logic                     i_cand_valid,
@@ -40,7 +41,7 @@ module skr_refine
   assign accept = i_cand_valid && o_cand_ready;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       tail_r <= '0;
       head_r <= '0;
       used_r <= '0;
@@ -104,7 +105,7 @@ module skr_refine
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) issue_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) issue_valid_r <= 1'b0;
     else issue_valid_r <= reissue_r || accept;
   end
 
@@ -125,6 +126,7 @@ module skr_refine
   skr_refine_fit u_fit (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
       .i_edge_ratio(i_edge_ratio),
       .i_valid     (issue_valid_r),
       .i_stencil   (issue_stencil_r),
@@ -141,7 +143,7 @@ module skr_refine
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) tag_valid_r <= '0;
+    if (!i_rst_n || i_flush) tag_valid_r <= '0;
     else tag_valid_r <= {tag_valid_r[FIT_LATENCY-2:0], issue_valid_r};
   end
 
@@ -167,7 +169,7 @@ module skr_refine
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) reissue_r <= 1'b0;
+    if (!i_rst_n || i_flush) reissue_r <= 1'b0;
     else reissue_r <= fit_reissue;
   end
 
@@ -196,6 +198,7 @@ module skr_refine
   skr_refine_resp u_resp (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
+      .i_flush   (i_flush),
       .i_contrast(i_contrast),
       .i_valid   (fit_valid),
       .i_tag     (resp_tag),
@@ -283,7 +286,7 @@ module skr_refine
       < (OUT_COUNT_W + 1)'(OUT_DEPTH));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       done_r        <= '0;
       res_pending_r <= 1'b0;
     end else begin
@@ -302,6 +305,7 @@ module skr_refine
   ) u_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_push (res_pending_r),
       .i_data (res_rd_bits),
       .o_full (out_full),
@@ -362,36 +366,38 @@ module skr_refine
   assign exit_age = exit_tag.slot - head_r;
 
   a_cand_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cand_valid && !o_cand_ready |=> i_cand_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_cand_valid && !o_cand_ready && !i_flush |=> i_cand_valid && $stable(
       i_cand
   ))
   else $error("skr_refine: candidate changed while waiting");
 
   a_res_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_res_valid && !i_res_ready |=> o_res_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_res_valid && !i_res_ready && !i_flush |=> o_res_valid && $stable(
       o_res
   ))
   else $error("skr_refine: result changed while waiting");
 
   a_slots_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= ALL_SLOTS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) used_r <= ALL_SLOTS)
   else $error("skr_refine: slot count overflow");
 
   a_exit_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       exit_valid |-> (USED_W'(exit_age) < used_r) && !done_r[exit_tag.slot])
   else $error("skr_refine: fit of a slot that is free or already resolved");
 
   a_one_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) exit_write |=> done_r[$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      exit_write && !i_flush |=> done_r[$past(
       exit_tag.slot
   )])
   else $error("skr_refine: result not recorded");
 
   a_single_reissue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fit_reissue |-> !fit_tag.second)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      fit_reissue |-> !fit_tag.second)
   else $error("skr_refine: candidate relocated twice");
 
   if (FIT_LATENCY + 1 >= SNAPSHOT_DEPTH) begin : g_snapshot_depth
@@ -399,30 +405,31 @@ module skr_refine
   end
 
   a_snapshot_fresh :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       fit_reissue |-> SLOT_W'(tail_r - fit_tag.slot) < SLOT_W'(SNAPSHOT_DEPTH))
   else $error("skr_refine: snapshot overwritten before its second fit");
 
   a_first_fit_tag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       exit_valid && !exit_tag.second |-> exit_tag.move == '0 && exit_tag.minimum == exit_tag.centre[DOG_W-1])
   else $error("skr_refine: first fit tag does not match its candidate");
 
   a_reissue_decided :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       exit_valid && exit_tag.reissued |-> !exit_tag.second && !exit_singular && exit_moved)
   else $error("skr_refine: second fit issued for a fit that does not move");
 
   a_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_pending_r |-> !out_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) res_pending_r |-> !out_full)
   else $error("skr_refine: output queue overflow");
 
   a_fit_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fit_valid == tag_valid_r[FIT_LATENCY-1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      fit_valid == tag_valid_r[FIT_LATENCY-1])
   else $error("skr_refine: fit result out of step with its tag");
 
   a_thresholds_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r != '0 |-> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) used_r != '0 |-> $stable(
       i_contrast
   ) && $stable(
       i_edge_ratio

@@ -5,6 +5,7 @@ module skr_refine_fit
 (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  logic                  i_flush,
     input  logic     [EDGE_W-1:0] i_edge_ratio,
     input  logic                  i_valid,
     input  stencil_t              i_stencil,
@@ -341,6 +342,7 @@ module skr_refine_fit
   skr_recip u_recip (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_valid(valid_r[SOLVE_STAGE]),
       .i_a    (det_abs_r),
       .o_valid(recip_valid),
@@ -493,7 +495,7 @@ module skr_refine_fit
 
   // VALID PIPELINE
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= '0;
+    if (!i_rst_n || i_flush) valid_r <= '0;
     else valid_r <= {valid_r[LATENCY-1:1], i_valid};
   end
 
@@ -521,17 +523,17 @@ module skr_refine_fit
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_recip_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       recip_valid == valid_r[SOLVE_STAGE+RECIP_LATENCY])
   else $error("skr_refine_fit: reciprocal out of step with the fit");
 
   a_block_exponent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       valid_r[2] |-> block_shift <= SHIFT_W'(5))
   else $error("skr_refine_fit: block exponent above 5");
 
   a_recip_y_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       recip_valid && !singular_r[RECIP_LATENCY] |-> recip_y[RECIP_Y_W-1] == 1'b0)
   else $error("skr_refine_fit: reciprocal of a regular determinant reached 2^24");
 `endif

@@ -5,6 +5,7 @@ module skr_refine_resp
 (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
+    input  logic                 i_flush,
     input  logic      [    15:0] i_contrast,
     input  logic                 i_valid,
     input  fit_tag_t             i_tag,
@@ -181,7 +182,7 @@ module skr_refine_resp
 
   // VALID PIPELINE
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= '0;
+    if (!i_rst_n || i_flush) valid_r <= '0;
     else valid_r <= {valid_r[LATENCY-1:1], i_valid};
   end
 
@@ -203,7 +204,7 @@ module skr_refine_resp
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_sum_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       valid_r[3] && sum_side_r.step == '0 |-> (sum_r >>> ROUND_SHIFT) == SUM_W'(RESP_W'(sum_r >>> ROUND_SHIFT)))
   else $error("skr_refine_resp: rounded sum overflows the response");
 `endif

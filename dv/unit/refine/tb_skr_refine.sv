@@ -84,6 +84,7 @@ module tb_skr_refine;
 
   logic clk;
   logic rst_n;
+  logic flush;
   logic [15:0] contrast;
   logic [7:0] edge_ratio;
   logic cand_valid;
@@ -116,6 +117,7 @@ module tb_skr_refine;
   skr_refine u_dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
+      .i_flush     (flush),
       .i_contrast  (contrast),
       .i_edge_ratio(edge_ratio),
       .i_cand_valid(cand_valid),
@@ -968,6 +970,47 @@ module tb_skr_refine;
     repeat (3) @(posedge clk);
   endtask
 
+  // FLUSH UNDER TRAFFIC
+  // Everything inside is dropped in one clock, with a candidate at the input and results
+  // waiting, and the next candidates must give the model's results.
+  task automatic flush_phase();
+    int drain;
+    int passed_before;
+    int dropped;
+    contrast = 16'd655;
+    edge_ratio = 8'd160;
+    gap_percent = 10;
+    stall_percent = 50;
+    build_phase(200);
+    drive_phase(rand_range(20, 150));
+    dropped = scoreboard.size();
+    if (idle || dropped == 0) begin
+      failed++;
+      $display("FAIL refiner empty when the flush was given");
+    end
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    cand_valid = 1'b0;
+    pending.delete();
+    scoreboard.delete();
+    accept_cycles.delete();
+    passed_before = passed;
+    if (!idle || res_valid || !cand_ready) begin
+      failed++;
+      $display("FAIL refiner not empty in the clock after the flush");
+    end
+    build_phase(100);
+    drive_phase(MAX_CLOCKS);
+    drain = 0;
+    while ((scoreboard.size() != 0 || !idle) && drain < DRAIN_LIMIT) begin
+      @(posedge clk);
+      drain++;
+    end
+    $display("flush under traffic: %0d candidates inside dropped, %0d results after the flush",
+             dropped, passed - passed_before);
+  endtask
+
   // RESET UNDER TRAFFIC
   // Everything inside is dropped, and a candidate waits at the input in the first clock after reset.
   task automatic reset_phase();
@@ -1034,6 +1077,7 @@ module tb_skr_refine;
     gap_percent = 0;
     stall_percent = 0;
     rst_n = 1'b0;
+    flush = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -1042,6 +1086,7 @@ module tb_skr_refine;
       run_phase(PHASE_CONTRAST[phase], PHASE_EDGE[phase], PHASE_GAPS[phase], PHASE_STALLS[phase],
                 count / NUM_PHASES);
     end
+    flush_phase();
     reset_phase();
     $display("latency from acceptance to result: %0d to %0d clocks", latency_min, latency_max);
     report();
