@@ -7,6 +7,7 @@ module skr_select
 ) (
     input  logic      i_clk,
     input  logic      i_rst_n,
+    input  logic      i_flush,
     input  budget_t   i_budget,
     // accepted keypoints from the refiner
     input  logic      i_acc_valid,
@@ -14,7 +15,7 @@ module skr_select
     input  keypoint_t i_acc,
     // completion of the stripe being taken
     input  row_t      i_rows_done,
-    input  logic      i_flush,
+    input  logic      i_stripe_end,
     // kept keypoints to the keypoint queue
     output logic      o_kept_valid,
     input  logic      i_kept_ready,
@@ -51,7 +52,7 @@ module skr_select
   // PIPELINE CONTROL
   logic                      advance;
   logic                      s1_valid_r;
-  logic                      s1_flush_r;
+  logic                      s1_end_r;
   keypoint_t                 s1_kp_r;
   logic                      s2_valid_r;
   stage_t                    s2_r;
@@ -73,12 +74,12 @@ module skr_select
   row_t                      rows_done_r;
 
   // STAGE 1
-  // A flush applies after the keypoint that waits here, since that keypoint
+  // A stripe end applies after the keypoint that waits here, since that keypoint
   // was taken before it.
   tile_row_t                 s1_tile_row;
   logic                      s1_new_row;
   logic                      s1_go;
-  logic                      flush_now;
+  logic                      end_now;
   stage_t                    s1_stage;
 
   assign s1_tile_row = s1_kp_r.y_det[DIM_W-1:TILE_Y_W];
@@ -86,7 +87,7 @@ module skr_select
   assign s1_go = s1_valid_r && advance && (!s1_new_row || !budget_on_r || !occupied_r[alloc_slot_r]);
   assign o_acc_ready = !s1_valid_r || s1_go;
   assign take = i_acc_valid && o_acc_ready;
-  assign flush_now = (i_flush && !take && !(s1_valid_r && !s1_go)) || (s1_go && s1_flush_r);
+  assign end_now = (i_stripe_end && !take && !(s1_valid_r && !s1_go)) || (s1_go && s1_end_r);
 
   always_comb begin
     s1_stage.kp = s1_kp_r;
@@ -98,18 +99,18 @@ module skr_select
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       s1_valid_r <= 1'b0;
-      s1_flush_r <= 1'b0;
+      s1_end_r   <= 1'b0;
     end else begin
       if (take) begin
         s1_valid_r <= 1'b1;
-        s1_flush_r <= i_flush;
+        s1_end_r   <= i_stripe_end;
       end else if (s1_go) begin
         s1_valid_r <= 1'b0;
-        s1_flush_r <= 1'b0;
-      end else if (s1_valid_r && i_flush) begin
-        s1_flush_r <= 1'b1;
+        s1_end_r   <= 1'b0;
+      end else if (s1_valid_r && i_stripe_end) begin
+        s1_end_r <= 1'b1;
       end
     end
   end
@@ -130,7 +131,7 @@ module skr_select
   assign s2_prev_stronger = s3_valid_r && (s3_r.strength >= s2_r.strength);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
     end else if (advance) begin
@@ -175,7 +176,7 @@ module skr_select
   entry_t    last_entry_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       last_store_r <= 1'b0;
     end else if (advance) begin
       last_store_r <= store;
@@ -202,7 +203,7 @@ module skr_select
   logic drop_budget_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       drop_tile_cap_r <= 1'b0;
       drop_budget_r   <= 1'b0;
     end else begin
@@ -238,7 +239,7 @@ module skr_select
   assign rel_free = rel_go && rel_empty;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       occupied_r    <= '0;
       done_r        <= '0;
       fill_open_r   <= 1'b0;
@@ -281,10 +282,10 @@ module skr_select
         rel_started_r          <= 1'b0;
       end
 
-      // A flush completes at once every held tile row but the open one, so a
+      // A stripe end completes at once every held tile row but the open one, so a
       // keypoint of the next stripe that waits for a row slot cannot hold it
       // back. The open row completes after the keypoint in stage 1.
-      if (i_flush) begin
+      if (i_stripe_end) begin
         for (int unsigned slot = 0; slot < ROW_SLOTS; slot++) begin
           if (occupied_r[slot] && !(rel_free && (rel_slot_r == ROW_SLOT_W'(slot)))
               && !(fill_open_r && (fill_slot_r == ROW_SLOT_W'(slot)))) begin
@@ -294,7 +295,7 @@ module skr_select
       end
 
       // Every tile row held so far, and the one being opened, is complete.
-      if (flush_now) begin
+      if (end_now) begin
         fill_open_r <= 1'b0;
         for (int unsigned slot = 0; slot < ROW_SLOTS; slot++) begin
           if ((occupied_r[slot] && !(rel_free && (rel_slot_r == ROW_SLOT_W'(slot))))
@@ -322,6 +323,7 @@ module skr_select
   ) u_lists (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
       .i_clear      (alloc),
       .i_clear_slot (alloc_slot_r),
       .i_query_slot (s2_r.row_slot),
@@ -350,7 +352,7 @@ module skr_select
   assign out_data = rd_data_valid_r ? store_rd_data : s3_r.kp;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       rd_en_r         <= 1'b0;
       rd_data_valid_r <= 1'b0;
     end else begin
@@ -369,6 +371,7 @@ module skr_select
   ) u_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_push (out_push),
       .i_data (out_data),
       .o_full (out_full),
@@ -456,64 +459,66 @@ module skr_select
   dim_t order_x_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       order_open_r <= 1'b0;
     end else begin
       if (take) begin
-        order_open_r <= !i_flush;
+        order_open_r <= !i_stripe_end;
         order_y_r <= i_acc.y_det;
         order_x_r <= i_acc.x_det;
-      end else if (i_flush) begin
+      end else if (i_stripe_end) begin
         order_open_r <= 1'b0;
       end
     end
   end
 
   a_detection_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take && order_open_r |-> (i_acc.y_det > order_y_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      take && !i_flush && order_open_r |-> (i_acc.y_det > order_y_r)
       || ((i_acc.y_det == order_y_r) && (i_acc.x_det >= order_x_r)))
   else $error("skr_select: keypoints out of detection order within a stripe");
 
   a_budget_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_idle |-> $stable(i_budget))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !o_idle |-> $stable(i_budget))
   else $error("skr_select: budget changed while keypoints are held");
 
   a_acc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_acc_valid && !o_acc_ready |=> i_acc_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_acc_valid && !o_acc_ready && !i_flush |=> i_acc_valid && $stable(
       i_acc
   ))
   else $error("skr_select: input keypoint withdrawn or changed while waiting");
 
   a_kept_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_kept_valid && !i_kept_ready |=> o_kept_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_kept_valid && !i_kept_ready && !i_flush |=> o_kept_valid && $stable(
       o_kept
   ))
   else $error("skr_select: kept keypoint withdrawn or changed while waiting");
 
   a_no_join_released :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       store |-> !(rel_started_r && (s3_r.row_slot == rel_slot_r)))
   else $error("skr_select: keypoint for a tile row already released");
 
   a_no_read_write_clash :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       rd_en_r && store |-> rd_addr_r[STORE_ADDR_W-1-:ROW_SLOT_W] != s3_r.row_slot)
   else $error("skr_select: store read and written in one row slot");
 
   a_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rd_data_valid_r && s3_fire && !budget_on_r && cap_keep))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      !(rd_data_valid_r && s3_fire && !budget_on_r && cap_keep))
   else $error("skr_select: two pushes into the output queue");
 
   a_join_held_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       s1_go && !s1_new_row && budget_on_r |-> occupied_r[fill_slot_r] && !done_r[fill_slot_r])
   else $error("skr_select: keypoint for a tile row already complete");
 
   a_ring_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc && budget_on_r |-> !occupied_r[alloc_slot_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      alloc && budget_on_r |-> !occupied_r[alloc_slot_r])
   else $error("skr_select: row slot taken while in use");
 `endif
 

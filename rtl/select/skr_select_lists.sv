@@ -7,6 +7,7 @@ module skr_select_lists
 ) (
     input  logic        i_clk,
     input  logic        i_rst_n,
+    input  logic        i_flush,
     // row slot taken for a new tile row
     input  logic        i_clear,
     input  row_slot_t   i_clear_slot,
@@ -83,7 +84,7 @@ module skr_select_lists
 
   // COUNTS
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       for (int unsigned slot = 0; slot < ROW_SLOTS; slot++) begin
         for (int unsigned tile = 0; tile < STRIPE_TILES; tile++) count_r[slot][tile] <= '0;
       end
@@ -151,13 +152,14 @@ module skr_select_lists
 
 `ifndef SYNTHESIS
         a_evicted_listed :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n) insert && i_ins_evict |-> $onehot(
+        assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+            insert && i_ins_evict |-> $onehot(
             at_evicted
         ))
         else $error("skr_select_lists: evicted entry not in its list");
 
         a_one_stripe :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
             insert && (count_r[slot][tile] != '0) |-> col_r[slot][tile] == i_ins_col)
         else $error("skr_select_lists: two tile columns share a tile list");
 `endif
@@ -182,23 +184,23 @@ module skr_select_lists
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_insert_not_released :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (i_ins_grow || i_ins_store) && rel_pop |-> i_ins_slot != i_rel_slot)
   else $error("skr_select_lists: insert into the tile row being released");
 
   a_clear_free_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_clear |-> !((i_ins_grow || i_ins_store) && i_ins_slot == i_clear_slot)
       && !(rel_pop && i_rel_slot == i_clear_slot))
   else $error("skr_select_lists: cleared row slot in use");
 
   a_list_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_ins_store && !i_ins_evict |-> count_r[i_ins_slot][i_ins_tile] < COUNT_W'(MAX_ENTRIES))
   else $error("skr_select_lists: list overflow");
 
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_ins_grow |-> count_r[i_ins_slot][i_ins_tile] < COUNT_W'(TILE_CAP))
   else $error("skr_select_lists: count overflow");
 `endif

@@ -1,4 +1,4 @@
-// Budget selector control: one stripe inside at a time, completed rows, flush and retained rows.
+// Budget selector control: stripe inside, completed rows, stripe end and retained rows.
 module skr_select_ctrl
   import skr_pkg::*;
 #(
@@ -9,6 +9,7 @@ module skr_select_ctrl
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_flush,
     input dim_t i_frame_h,
     input logic [ROW_COUNT_W-1:0] i_newest_row,
     // ACCEPTED KEYPOINTS
@@ -26,7 +27,7 @@ module skr_select_ctrl
     input logic i_select_idle,
     input logic [TILE_ROW_W-1:0] i_oldest_row,  // tile row of the selector's oldest keypoint
     output row_t o_rows_done,
-    output logic o_flush,
+    output logic o_stripe_end,
     output logic [ROW_COUNT_W-1:0] o_first_row,  // stripe base of every keypoint inside
     output logic o_reserve_valid,
     output logic [ROW_COUNT_W-1:0] o_reserve
@@ -36,7 +37,7 @@ module skr_select_ctrl
   typedef logic signed [ROW_COUNT_W-1:0] row_gap_t;
 
   // STRIPE INSIDE
-  // A keypoint of the next stripe waits until its own stripe has been flushed
+  // A keypoint of the next stripe waits until its own stripe has been ended
   // and the selector has handed out the last keypoint of it.
   row_count_t first_row_r;
   logic       open_r;
@@ -44,13 +45,13 @@ module skr_select_ctrl
   assign o_acc_allow = open_r ? (i_acc_first_row == first_row_r) : i_select_idle;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       first_row_r <= '0;
       open_r      <= 1'b0;
     end else begin
       if (i_acc_take) first_row_r <= i_acc_first_row;
       if (i_acc_take) open_r <= 1'b1;
-      else if (o_flush) open_r <= 1'b0;
+      else if (o_stripe_end) open_r <= 1'b0;
     end
   end
 
@@ -87,9 +88,9 @@ module skr_select_ctrl
   assign unused_done_high = ^done[ROW_COUNT_W-1:ROW_W];
   assign o_rows_done = done[ROW_W-1:0];
 
-  // The stripe ends once every row is stored and no candidate of it is left. One
-  // flush is given a stripe, before any keypoint of the next one is taken.
-  assign o_flush = open_r && stored_all && !oldest_here;
+  // The stripe end is given once a stripe, when every row is stored and no candidate of
+  // the stripe is left, and before any keypoint of the next stripe is taken.
+  assign o_stripe_end = open_r && stored_all && !oldest_here;
 
   // RESERVE
   dim_t low_first;
@@ -102,11 +103,13 @@ module skr_select_ctrl
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_take_allowed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acc_take |-> i_acc_valid && o_acc_allow)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_acc_take |-> i_acc_valid && o_acc_allow)
   else $error("skr_select_ctrl: keypoint of another stripe taken");
 
   a_row_not_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acc_take && !i_select_idle |-> $signed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_acc_take && !i_select_idle |-> $signed(
       {1'b0, i_acc_y}
   ) > $signed(
       o_rows_done
@@ -114,15 +117,15 @@ module skr_select_ctrl
   else $error("skr_select_ctrl: keypoint taken for a row already complete");
 
   a_oldest_not_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_acc_take && !i_select_idle |-> i_oldest_row <= TILE_ROW_W'(i_acc_y >> $clog2(
       TILE_H
   )))
   else $error("skr_select_ctrl: oldest row of the selector past a keypoint it takes");
 
-  a_no_flush_on_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_flush && i_acc_take))
-  else $error("skr_select_ctrl: flush with a keypoint of the same stripe");
+  a_no_stripe_end_on_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !(o_stripe_end && i_acc_take))
+  else $error("skr_select_ctrl: stripe end with a keypoint of the same stripe");
 `endif
 
 endmodule

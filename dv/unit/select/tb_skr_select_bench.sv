@@ -24,6 +24,7 @@ module tb_skr_select_bench #(
   logic            acc_ready;
   keypoint_t       acc;
   row_t            rows_done;
+  logic            stripe_end;
   logic            flush;
   logic            kept_valid;
   logic            kept_ready;
@@ -38,12 +39,13 @@ module tb_skr_select_bench #(
   ) u_dut (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_flush        (flush),
       .i_budget       (budget),
       .i_acc_valid    (acc_valid),
       .o_acc_ready    (acc_ready),
       .i_acc          (acc),
       .i_rows_done    (rows_done),
-      .i_flush        (flush),
+      .i_stripe_end   (stripe_end),
       .o_kept_valid   (kept_valid),
       .i_kept_ready   (kept_ready),
       .o_kept         (kept),
@@ -54,11 +56,11 @@ module tb_skr_select_bench #(
   );
 
   // TYPES
-  // The stream of a case: keypoints in detection order, each stripe closed by a flush.
+  // The stream of a case: keypoints in detection order, each stripe closed by a stripe end.
   typedef struct {
     bit        is_kp;
     keypoint_t kp;
-    int        last_row;  // of the stripe, on a flush
+    int        last_row;  // of the stripe, on a stripe end
   } item_t;
 
   typedef struct {
@@ -83,12 +85,14 @@ module tb_skr_select_bench #(
   longint latency_max = 0;
   int last_out_row = -1;  // tile row of the last kept keypoint since the selector was idle
   int oldest_checks = 0;
+  int cuts = 0;
+  int busy_cuts = 0;
 
   // Traffic of the running case, in percent
   int gap_percent = 20;
   int ready_percent = 100;
   int rows_percent = 100;  // chance per clock that i_rows_done catches up
-  int same_clock_flush_percent = 50;
+  int same_clock_end_percent = 50;
   bit stripe_wait = 0;  // a new stripe waits for an idle selector, as in the engine
   bit stripe_done = 0;
   bit check_enable = 0;
@@ -249,7 +253,7 @@ module tb_skr_select_bench #(
 
   // DRIVER
   // i_rows_done follows the rows whose keypoints have all been taken, with a
-  // random lag, and refers to the next stripe from the clock of its flush.
+  // random lag, and refers to the next stripe from the clock of its stripe end.
   int truth;
   int index;
 
@@ -259,16 +263,16 @@ module tb_skr_select_bench #(
     return items[position].last_row;
   endfunction
 
-  task automatic drive_rows(bit flush_now);
-    if (flush_now) rows_done = '1;
+  task automatic drive_rows(bit end_now);
+    if (end_now) rows_done = '1;
     else if ($urandom_range(0, 99) < rows_percent) rows_done = row_t'(truth);
   endtask
 
-  task automatic drive_stream();
+  task automatic drive_stream(input int stop_at);
     index = 0;
     truth = truth_from(0);
     stripe_done = 0;
-    while (index < items.size()) begin
+    while (index < items.size() && index < stop_at) begin
       if (items[index].is_kp) begin
         bit taken;
         if (stripe_wait && stripe_done) begin
@@ -289,23 +293,23 @@ module tb_skr_select_bench #(
         acc_valid = 1'b1;
         acc = items[index].kp;
         do begin
-          bit flush_with;
+          bit end_with;
           taken = acc_ready;
-          flush_with = taken && (index + 1 < items.size()) && !items[index+1].is_kp
-              && ($urandom_range(0, 99) < same_clock_flush_percent);
+          end_with = taken && (index + 1 < items.size()) && !items[index+1].is_kp
+              && ($urandom_range(0, 99) < same_clock_end_percent);
           if (taken) begin
             index++;
             truth = truth_from(index);
           end
-          if (flush_with) begin
+          if (end_with) begin
             index++;
             truth = truth_from(index);
             stripe_done = 1;
           end
-          flush = flush_with;
-          drive_rows(flush_with);
+          stripe_end = end_with;
+          drive_rows(end_with);
           @(negedge i_clk);
-          flush = 1'b0;
+          stripe_end = 1'b0;
           if (taken) acc_valid = 1'b0;
         end while (!taken);
       end else begin
@@ -319,10 +323,10 @@ module tb_skr_select_bench #(
         index++;
         truth = truth_from(index);
         stripe_done = 1;
-        flush = 1'b1;
+        stripe_end = 1'b1;
         drive_rows(1'b1);
         @(negedge i_clk);
-        flush = 1'b0;
+        stripe_end = 1'b0;
       end
     end
     acc_valid = 1'b0;
@@ -404,10 +408,8 @@ module tb_skr_select_bench #(
   end
 
   // CASES
-  task automatic run_case(int budget_value, int traffic);
-    longint start;
+  task automatic start_case(input int budget_value, input int traffic, output int num_kps);
     int octaves;
-    int num_kps;
     case_id++;
     items.delete();
     expected.delete();
@@ -441,7 +443,7 @@ module tb_skr_select_bench #(
         rows_percent  = 1;
       end
     endcase
-    same_clock_flush_percent = (traffic == 4) ? 100 : $urandom_range(0, 100);
+    same_clock_end_percent = (traffic == 4) ? 100 : $urandom_range(0, 100);
     stripe_wait = ($urandom_range(0, 1) != 0);
     octaves = $urandom_range(1, 4);
     for (int octave = 0; octave < octaves; octave++) begin
@@ -458,9 +460,15 @@ module tb_skr_select_bench #(
     counts_clear = 1'b1;
     @(negedge i_clk);
     counts_clear = 1'b0;
+  endtask
+
+  task automatic run_case(int budget_value, int traffic);
+    longint start;
+    int num_kps;
+    start_case(budget_value, traffic, num_kps);
     start = cycle;
     fork
-      drive_stream();
+      drive_stream(items.size());
       begin
         while (expected.size() != 0 || !idle || index < items.size()) begin
           @(negedge i_clk);
@@ -501,6 +509,32 @@ module tb_skr_select_bench #(
         seen_kept, seen_tile_cap, seen_budget, cycle - start, latency_min, latency_max);
   endtask
 
+  // FLUSH IN MID-STREAM
+  // A case is cut by a flush, with the next keypoint at the input. Kept keypoints
+  // that leave before it must match the reference, and the selector must be idle
+  // in the clock after it. The row control is flushed as well, so no row is done
+  // after it. The next case then checks a whole stream again.
+  task automatic cut_case(int budget_value, int traffic);
+    int num_kps;
+    bit busy;
+    start_case(budget_value, traffic, num_kps);
+    drive_stream($urandom_range(items.size() / 4, items.size() * 3 / 4));
+    busy  = !idle;
+    flush = 1'b1;
+    if (index < items.size() && items[index].is_kp) begin
+      acc_valid = 1'b1;
+      acc = items[index].kp;
+    end
+    @(negedge i_clk);
+    flush = 1'b0;
+    acc_valid = 1'b0;
+    rows_done = '1;
+    if (!idle || kept_valid) fail($sformatf("case %0d: not idle after the flush", case_id));
+    cuts++;
+    if (busy) busy_cuts++;
+    expected.delete();
+  endtask
+
   initial begin
     int budgets[5] = '{4, 1, 0, 8, 15};  // a budget first, so that held rows need their reset
     int seed;
@@ -509,6 +543,7 @@ module tb_skr_select_bench #(
     acc_valid = 1'b0;
     acc = '0;
     rows_done = '1;
+    stripe_end = 1'b0;
     flush = 1'b0;
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed + (BUDGET_EN ? 0 : 7919)));
     wait (i_rst_n === 1'b1);
@@ -516,11 +551,14 @@ module tb_skr_select_bench #(
     check_enable = 1'b1;
     for (int round = 0; round < ROUNDS; round++) begin
       for (int traffic = 0; traffic < TRAFFIC_MODES; traffic++) begin
+        cut_case(budgets[(round+traffic)%5], traffic);
         foreach (budgets[b]) run_case(budgets[b], traffic);
       end
     end
     if (oldest_checks == 0) fail("the oldest row was never checked");
     $display("tb_skr_select %s: oldest row checked in %0d clocks", NAME, oldest_checks);
+    $display("tb_skr_select %s: %0d flushes, %0d with keypoints inside", NAME, cuts, busy_cuts);
+    if (busy_cuts == 0) fail("no flush met keypoints inside");
     o_done = 1'b1;
   end
 
