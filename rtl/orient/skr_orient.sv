@@ -8,6 +8,7 @@ module skr_orient
 (
     input  logic        i_clk,
     input  logic        i_rst_n,
+    input  logic        i_flush,
     input  dim_t        i_frame_w,       // octave size, static while keypoints are inside
     input  dim_t        i_frame_h,
     input  logic        i_kp_valid,
@@ -48,6 +49,7 @@ module skr_orient
   ) u_kp_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_push (kp_accept),
       .i_data (i_kp),
       .o_full (kp_full),
@@ -66,7 +68,7 @@ module skr_orient
   logic [1:0] ahead_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ahead_r <= '0;
+    if (!i_rst_n || i_flush) ahead_r <= '0;
     else ahead_r <= ahead_r + 2'(start) - 2'(release_hist);
   end
 
@@ -74,6 +76,7 @@ module skr_orient
   skr_orient_issue u_issue (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
       .i_kp_valid (i_kp_valid),
       .o_kp_ready (o_kp_ready),
       .i_kp       (i_kp),
@@ -95,6 +98,7 @@ module skr_orient
   skr_orient_grad u_grad (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
       .i_rsp_valid(i_rsp_valid),
       .i_rsp      (i_rsp),
       .o_valid    (grad_valid),
@@ -115,6 +119,7 @@ module skr_orient
   ) u_cordic (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_valid(grad_valid),
       .i_du   (grad_du),
       .i_dv   (grad_dv),
@@ -133,6 +138,7 @@ module skr_orient
   skr_orient_vote u_vote (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
       .i_valid     (polar_valid),
       .i_mag       (polar_mag),
       .i_angle     (polar_angle),
@@ -150,6 +156,7 @@ module skr_orient
   skr_orient_peak u_peak (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
       .i_hist_valid(hist_valid),
       .i_hist      (hist),
       .o_hist_take (hist_take),
@@ -172,6 +179,7 @@ module skr_orient
   ) u_job_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_push (entry_push),
       .i_data (entry_in),
       .o_full (job_full),
@@ -195,40 +203,44 @@ module skr_orient
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_job_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_job_valid && !i_job_ready |=> o_job_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_job_valid && !i_job_ready && !i_flush |=> o_job_valid && $stable(
       o_job
   ))
   else $error("skr_orient: job changed before it was taken");
 
   a_job_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_push |-> !job_full || entry_pop)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      entry_push |-> !job_full || entry_pop)
   else $error("skr_orient: job queue overflow");
 
   a_job_has_keypoint :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !job_empty |-> !kp_empty)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !job_empty |-> !kp_empty)
   else $error("skr_orient: job without its keypoint");
 
   a_ahead_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ahead_r <= 2'd2)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) ahead_r <= 2'd2)
   else $error("skr_orient: more than two keypoints ahead of the peak search");
 
   a_keypoints_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) kp_count >= KP_COUNT_W'(ahead_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      kp_count >= KP_COUNT_W'(ahead_r))
   else $error("skr_orient: a keypoint in the histograms left the queue");
 
   a_inside_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       kp_accept |-> i_kp.x_fin < i_frame_w && i_kp.y_fin < i_frame_h)
   else $error("skr_orient: keypoint outside the octave");
 
   a_kp_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kp_valid |-> !$isunknown(i_kp))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_kp_valid |-> !$isunknown(
+      i_kp
+  ))
   else $error("skr_orient: unknown keypoint");
 
   a_kp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_kp_valid && !o_kp_ready |=> i_kp_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_kp_valid && !o_kp_ready && !i_flush |=> i_kp_valid && $stable(
       i_kp
   ))
   else $error("skr_orient: keypoint withdrawn before it was taken");

@@ -6,6 +6,7 @@ module skr_orient_grad
 (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_flush,
     input  logic                      i_rsp_valid,
     input  win_rsp_t                  i_rsp,
     output logic                      o_valid,
@@ -39,7 +40,7 @@ module skr_orient_grad
   group_t row_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       column_r <= '0;
       row_r    <= '0;
     end else if (i_rsp_valid) begin
@@ -145,7 +146,7 @@ module skr_orient_grad
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       sums_valid_r <= 1'b0;
       grad_valid_r <= 1'b0;
     end else begin
@@ -162,11 +163,15 @@ module skr_orient_grad
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_response_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> !$isunknown(i_rsp))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_rsp_valid |-> !$isunknown(
+      i_rsp
+  ))
   else $error("skr_orient_grad: unknown response");
 
   a_gradient_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown({o_du, o_dv}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_valid |-> !$isunknown(
+      {o_du, o_dv}
+  ))
   else $error("skr_orient_grad: unknown gradient");
 `endif
 

@@ -6,6 +6,7 @@ module skr_orient_issue
 (
     input  logic        i_clk,
     input  logic        i_rst_n,
+    input  logic        i_flush,
     input  logic        i_kp_valid,
     output logic        o_kp_ready,
     // Only the lattice fields are read here.
@@ -119,7 +120,7 @@ module skr_orient_issue
   assign o_start = prep_ready_r && i_start_ok && (!issuing_r || last_fire);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       prep_fields_r <= 1'b0;
       prep_centre_r <= 1'b0;
       prep_ready_r  <= 1'b0;
@@ -185,23 +186,25 @@ module skr_orient_issue
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_request_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_win_valid && !i_win_ready |=> o_win_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_win_valid && !i_win_ready && !i_flush |=> o_win_valid && $stable(
       o_win_req
   ))
   else $error("skr_orient_issue: request changed before it was taken");
 
   a_spacing_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       prep_fields_r |-> spacing_index[SCALE_SUM_W-SCALE_SHIFT-1:SPACING_INDEX_W] == '0)
   else $error("skr_orient_issue: spacing index beyond the table");
 
   a_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> i_kp.level != 2'd0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) accept |-> i_kp.level != 2'd0)
   else $error("skr_orient_issue: keypoint level outside 1 to 3");
 
   a_request_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_win_valid |-> !$isunknown(o_win_req))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_win_valid |-> !$isunknown(
+      o_win_req
+  ))
   else $error("skr_orient_issue: unknown request");
 `endif
 

@@ -9,6 +9,7 @@ module skr_orient_peak
 (
     input  logic       i_clk,
     input  logic       i_rst_n,
+    input  logic       i_flush,
     input  logic       i_hist_valid,
     input  hist_t      i_hist,
     output logic       o_hist_take,
@@ -91,7 +92,7 @@ module skr_orient_peak
   logic    [         BINS-1:0] mask_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) analysis_r <= '0;
+    if (!i_rst_n || i_flush) analysis_r <= '0;
     else analysis_r <= {analysis_r[2:0], take};
   end
 
@@ -139,7 +140,7 @@ module skr_orient_peak
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       picking_r  <= 1'b0;
       count_r    <= '0;
       reserved_r <= '0;
@@ -163,7 +164,7 @@ module skr_orient_peak
   logic [PEAK_W-1:0] pick_peak_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) pick_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) pick_valid_r <= 1'b0;
     else pick_valid_r <= pick;
   end
 
@@ -206,13 +207,13 @@ module skr_orient_peak
   assign o_release   = release_now;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) smooth_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) smooth_valid_r <= 1'b0;
     else if (take) smooth_valid_r <= 1'b1;
     else if (release_now) smooth_valid_r <= 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) sel_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) sel_valid_r <= 1'b0;
     else sel_valid_r <= pick_valid_r;
   end
 
@@ -234,7 +235,7 @@ module skr_orient_peak
   den_t       fit_den_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) fit_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) fit_valid_r <= 1'b0;
     else fit_valid_r <= sel_valid_r;
   end
 
@@ -256,6 +257,7 @@ module skr_orient_peak
   skr_recip u_recip (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_valid(fit_valid_r && !fit_side_r.tag.drop),
       .i_a    (recip_in_t'(fit_den_r)),
       .o_valid(recip_valid),
@@ -264,7 +266,7 @@ module skr_orient_peak
   );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       for (int stage = 0; stage < RECIP_LATENCY; stage++) side_valid_r[stage] <= 1'b0;
     end else begin
       side_valid_r[0] <= fit_valid_r;
@@ -391,7 +393,7 @@ module skr_orient_peak
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       align_valid_r <= 1'b0;
       part_valid_r  <= 1'b0;
       delta_valid_r <= 1'b0;
@@ -414,33 +416,37 @@ module skr_orient_peak
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_recip_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) recip_valid |-> side_valid && !side.tag.drop)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      recip_valid |-> side_valid && !side.tag.drop)
   else $error("skr_orient_peak: reciprocal out of step with its side data");
 
   a_recip_present :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) side_valid && !side.tag.drop |-> recip_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      side_valid && !side.tag.drop |-> recip_valid)
   else $error("skr_orient_peak: reciprocal result missing");
 
   a_parabola :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       fit_valid_r && !fit_side_r.tag.drop |-> fit_den_r > 0 &&
       (fit_side_r.num < 0 ? -fit_side_r.num : fit_side_r.num) <= NUM_W'(fit_den_r))
   else $error("skr_orient_peak: parabola outside its range");
 
   a_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_r <= CREDIT_W'(JOB_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      reserved_r <= CREDIT_W'(JOB_DEPTH))
   else $error("skr_orient_peak: more entries than the job queue holds");
 
   a_pop_reserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> reserved_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_pop |-> reserved_r != '0)
   else $error("skr_orient_peak: pop without an entry");
 
   a_peak_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(MAX_PEAKS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      count_r <= COUNT_W'(MAX_PEAKS))
   else $error("skr_orient_peak: more than %0d peaks", MAX_PEAKS);
 
   a_pick_in_analysis :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) picking_r |-> smooth_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) picking_r |-> smooth_valid_r)
   else $error("skr_orient_peak: picking without a histogram");
 `endif
 

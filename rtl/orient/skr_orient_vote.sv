@@ -7,6 +7,7 @@ module skr_orient_vote
 (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_flush,
     input  logic                      i_valid,
     input  mag_t      [ORI_LANES-1:0] i_mag,
     input  angle_t    [ORI_LANES-1:0] i_angle,
@@ -40,7 +41,7 @@ module skr_orient_vote
   logic                 merge_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       valid_r <= '0;
       last_r  <= '0;
       merge_r <= 1'b0;
@@ -85,6 +86,7 @@ module skr_orient_vote
     ) u_weight_mult (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
+        .i_flush(i_flush),
         .i_valid(valid_r[0]),
         .i_a    (mag_r),
         .i_b    (weight_r),
@@ -117,6 +119,7 @@ module skr_orient_vote
     ) u_frac_mult (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
+        .i_flush(i_flush),
         .i_valid(valid_r[2]),
         .i_a    (vote),
         .i_b    (pos_stage2_r[FRAC_W-1:0]),
@@ -147,7 +150,7 @@ module skr_orient_vote
     assign next_bin = (bin_stage4_r == LAST_BIN) ? '0 : bin_stage4_r + 1'b1;
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!i_rst_n || i_flush) begin
         to_lower_r <= '0;
         to_upper_r <= '0;
       end else if (valid_r[4]) begin
@@ -177,7 +180,7 @@ module skr_orient_vote
     end
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!i_rst_n || i_flush) begin
         bins_r[lane] <= '0;
       end else begin
         for (int bin = 0; bin < BINS; bin++) begin
@@ -201,7 +204,7 @@ module skr_orient_vote
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) hist_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) hist_valid_r <= 1'b0;
     else if (merge_r) hist_valid_r <= 1'b1;
     else if (i_hist_take) hist_valid_r <= 1'b0;
   end
@@ -218,28 +221,29 @@ module skr_orient_vote
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_merge_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_r |-> !hist_valid_r || i_hist_take)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      merge_r |-> !hist_valid_r || i_hist_take)
   else $error("skr_orient_vote: merged histogram overwritten");
 
   for (genvar lane = 0; lane < ORI_LANES; lane++) begin : g_lane_check
     a_product_timing :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
         g_lane[lane].weighted_valid == valid_r[2] && g_lane[lane].upper_valid == valid_r[4])
     else $error("skr_orient_vote: product out of step");
 
     a_weight_index :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
         i_valid |-> int'(i_tag.weight[lane]) < WEIGHTS)
     else $error("skr_orient_vote: weight index %0d past the table", i_tag.weight[lane]);
   end
 
   a_take_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hist_take |-> hist_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_hist_take |-> hist_valid_r)
   else $error("skr_orient_vote: histogram taken while empty");
 
   for (genvar bin = 0; bin < BINS; bin++) begin : g_bin_check
     a_bin_width :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
         merge_r |-> merged[bin][MERGE_W-1:BIN_W] == '0)
     else $error("skr_orient_vote: bin %0d beyond %0d bits", bin, BIN_W);
   end

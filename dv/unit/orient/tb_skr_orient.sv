@@ -80,6 +80,7 @@ module tb_skr_orient;
   // SIGNALS
   logic        clk;
   logic        rst_n;
+  logic        flush;
   dim_t        frame_w;
   dim_t        frame_h;
   logic        kp_valid;
@@ -100,6 +101,7 @@ module tb_skr_orient;
   skr_orient u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
+      .i_flush       (flush),
       .i_frame_w     (frame_w),
       .i_frame_h     (frame_h),
       .i_kp_valid    (kp_valid),
@@ -142,15 +144,15 @@ module tb_skr_orient;
   int        latency_min = 1;
   int        latency_max = 12;
 
-  keypoint_t stimulus                     [$];
-  event_t    expected                     [$];
-  pending_t  responses                    [$];
+  keypoint_t stimulus                                        [$];
+  event_t    expected                                        [$];
+  pending_t  responses                                       [$];
   longint    last_due = 0;
   bit        presenting = 0;
   longint    fires = 0;
-  longint    start_cycles                 [$];
+  longint    start_cycles                                    [$];
   longint    responses_sent = 0;
-  longint    last_response_cycles         [$];  // last response of each keypoint
+  longint    last_response_cycles                            [$];  // last response of each keypoint
   longint    latency_min_seen = 0;
   longint    latency_max_seen = 0;
 
@@ -163,6 +165,11 @@ module tb_skr_orient;
   int        most_peaks = 0;
   int        credit_limit_clocks = 0;
   int        queue_full_clocks = 0;
+
+  // Flush requested by the test and carried out by the driver
+  bit        cut_request = 0;
+  bit        cut_done = 0;
+  bit        cut_busy = 0;  // the unit was busy at the flush
 
   function automatic void fail(string message);
     failed++;
@@ -452,11 +459,38 @@ module tb_skr_orient;
     end
   endtask
 
+  // FLUSH
+  // The flush is given for one clock in which the driver goes on as usual, so a
+  // keypoint, a read and a response may be presented to it and dropped. Jobs and
+  // drops of that clock still count. In the next clock the unit must be empty, and
+  // every keypoint, read and response of the cut run is forgotten, as the window
+  // memory is flushed too.
+  task automatic after_flush();
+    flush = 1'b0;
+    if (!idle || job_valid || win_valid || drop_no_peak || !kp_ready)
+      fail("unit not empty in the clock after the flush");
+    stimulus.delete();
+    expected.delete();
+    responses.delete();
+    last_response_cycles.delete();
+    presenting = 0;
+    responses_sent = 0;
+    fires = 0;
+    last_due = cycle;
+    cut_done = 1;
+  endtask
+
   // DRIVERS AND CHECKS
   // Inputs change at the falling edge, and the handshakes that the next rising edge
   // completes are counted here too, because no output depends on an input in the same clock.
   always @(negedge clk) begin
     cycle++;
+    if (flush) after_flush();
+    else if (cut_request) begin
+      cut_request = 0;
+      cut_busy = !idle;
+      flush = 1'b1;
+    end
     if (rst_n) begin
 
       // Responses in order, one a clock
@@ -566,6 +600,25 @@ module tb_skr_orient;
     if (latency > latency_max_seen) latency_max_seen = latency;
   endfunction
 
+  // Runs the queued keypoints until some events have left and reads are out, then flushes.
+  task automatic cut(string name, int events);
+    int passed_before = passed;
+    last_progress = cycle;
+    while ((passed - passed_before < events || responses.size() == 0) && expected.size() != 0 &&
+           failed == 0) begin
+      @(negedge clk);
+      if (cycle - last_progress > WATCHDOG_CLOCKS) begin
+        fail($sformatf("%s: no progress for %0d clocks before the flush", name, WATCHDOG_CLOCKS));
+        break;
+      end
+    end
+    cut_done = 0;
+    cut_request = 1;
+    while (!cut_done) @(negedge clk);
+    if (!cut_busy) fail($sformatf("%s: the unit was idle at the flush", name));
+    $display("tb_skr_orient: %s flushed after %0d events", name, passed - passed_before);
+  endtask
+
   // THROUGHPUT
   // Back-to-back keypoints with no stall and a fixed read latency.
   task automatic measure(int latency, int number);
@@ -615,6 +668,7 @@ module tb_skr_orient;
     void'($urandom(seed));
 
     rst_n = 1'b0;
+    flush = 1'b0;
     kp_valid = 1'b0;
     win_ready = 1'b0;
     rsp_valid = 1'b0;
@@ -685,6 +739,18 @@ module tb_skr_orient;
       end
       drain("valley_96x96");
       $display("tb_skr_orient: valley_96x96, %0d events checked", passed - passed_before);
+    end
+
+    // A flush with keypoints inside, before the next phases run on the flushed unit
+    if (failed == 0) begin
+      load_scene("blobs_256x128");
+      gap_percent = 10;
+      stall_percent = 20;
+      job_stall_percent = 50;
+      latency_min = 1;
+      latency_max = 12;
+      build_keypoints(count, 0);
+      cut("blobs_256x128", 6);
     end
 
     // Keypoints of four peaks or more under long job stalls fill both queues.
