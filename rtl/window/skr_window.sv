@@ -5,6 +5,7 @@ module skr_window
 (
     input  logic        i_clk,
     input  logic        i_rst_n,
+    input  logic        i_flush,
     input  dim_t        i_frame_w,
     input  dim_t        i_frame_h,
     input  logic        i_freeze,
@@ -46,6 +47,7 @@ module skr_window
   skr_window_write u_write (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_flush        (i_flush),
       .i_freeze       (i_freeze),
       .i_frame_h      (i_frame_h),
       .i_g_valid      (i_g_valid),
@@ -95,6 +97,7 @@ module skr_window
   skr_window_read u_read (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
       .i_hold       (hold),
       .i_frame_w    (i_frame_w),
       .i_frame_h    (i_frame_h),
@@ -149,6 +152,7 @@ module skr_window
     ) u_queue (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
+        .i_flush(i_flush),
         .i_push (queue_push[bank]),
         .i_data (quad),
         .o_full (queue_full[bank]),
@@ -200,7 +204,7 @@ module skr_window
   logic                           interp_busy;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) data_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) data_valid_r <= 1'b0;
     else data_valid_r <= read_go;
   end
 
@@ -218,6 +222,7 @@ module skr_window
   skr_window_interp u_interp (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
       .i_valid    (data_valid_r),
       .i_port     (data_port_r),
       .i_level    (data_level_r),
@@ -246,7 +251,7 @@ module skr_window
   logic [1:0][INFLIGHT_W-1:0] inflight_r;  // reads inside, per port
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) inflight_r <= '0;
+    if (!i_rst_n || i_flush) inflight_r <= '0;
     else begin
       for (int port = 0; port < 2; port++) begin
         inflight_r[port] <= inflight_r[port] +
@@ -258,24 +263,28 @@ module skr_window
 
   for (genvar bank = 0; bank < NUM_WIN_BANKS; bank++) begin : g_bank_checks
     a_one_access :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_en[bank] && write_en[bank]))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+        !(read_en[bank] && write_en[bank]))
     else $error("skr_window: bank %0d read and written in one clock", bank);
 
     a_no_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(queue_push[bank] && queue_full[bank]))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+        !(queue_push[bank] && queue_full[bank]))
     else $error("skr_window: write queue %0d overflow", bank);
 
     a_urgent_written :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) urgent[bank] |-> write_en[bank])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+        urgent[bank] |-> write_en[bank])
     else $error("skr_window: urgent write of bank %0d held", bank);
   end
 
   a_no_extra_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid |-> inflight_r[rsp_port] != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      rsp_valid |-> inflight_r[rsp_port] != '0)
   else $error("skr_window: response without a request");
 
   a_idle_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> inflight_r == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_idle |-> inflight_r == '0)
   else $error("skr_window: idle with reads inside");
 `endif
 

@@ -5,6 +5,7 @@ module skr_window_interp
 (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
+    input  logic                                i_flush,
     input  logic                                i_valid,      // banks read in the previous clock
     input  logic                                i_port,
     input  logic       [      LEVEL_W-1:0]      i_level,
@@ -45,7 +46,7 @@ module skr_window_interp
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) s0_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) s0_valid_r <= 1'b0;
     else s0_valid_r <= i_valid;
   end
 
@@ -66,7 +67,7 @@ module skr_window_interp
   frac_t [WIN_POINTS-1:0] s1_frac_y_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) s1_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) s1_valid_r <= 1'b0;
     else s1_valid_r <= s0_valid_r;
   end
 
@@ -93,7 +94,7 @@ module skr_window_interp
   frac_t [WIN_POINTS-1:0] s2_frac_y_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) s2_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) s2_valid_r <= 1'b0;
     else s2_valid_r <= s1_valid_r;
   end
 
@@ -113,7 +114,7 @@ module skr_window_interp
   logic [2*WIN_POINTS-1:0][VERT_W-1:0] s3_product_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) s3_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) s3_valid_r <= 1'b0;
     else s3_valid_r <= s2_valid_r;
   end
 
@@ -142,7 +143,7 @@ module skr_window_interp
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) s4_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) s4_valid_r <= 1'b0;
     else s4_valid_r <= s3_valid_r;
   end
 
@@ -163,12 +164,12 @@ module skr_window_interp
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_level != 2'd0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_valid |-> i_level != 2'd0)
   else $error("skr_window_interp: level outside 1 to 3");
 
   for (genvar point = 0; point < WIN_POINTS; point++) begin : g_range
     a_sample_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
         s3_valid_r |-> vert_sum[point][VERT_W] == 1'b0)
     else $error("skr_window_interp: vertical sum overflow");
   end

@@ -5,6 +5,7 @@ module skr_window_read
 (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
+    input  logic                                 i_flush,
     input  logic                                 i_hold,         // bank stage waits for a write
     input  dim_t                                 i_frame_w,
     input  dim_t                                 i_frame_h,
@@ -41,7 +42,7 @@ module skr_window_read
   win_req_t r0_req_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) r0_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) r0_valid_r <= 1'b0;
     else if (advance) r0_valid_r <= i_req_valid;
   end
 
@@ -70,7 +71,7 @@ module skr_window_read
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) r1_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) r1_valid_r <= 1'b0;
     else if (advance) r1_valid_r <= r0_valid_r;
   end
 
@@ -106,7 +107,7 @@ module skr_window_read
   endfunction
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) r2_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) r2_valid_r <= 1'b0;
     else if (advance) r2_valid_r <= r1_valid_r;
   end
 
@@ -150,7 +151,7 @@ module skr_window_read
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) r3_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) r3_valid_r <= 1'b0;
     else if (advance) r3_valid_r <= r2_valid_r;
   end
 
@@ -188,7 +189,7 @@ module skr_window_read
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) r4_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) r4_valid_r <= 1'b0;
     else if (advance) r4_valid_r <= r3_valid_r;
   end
 
@@ -251,7 +252,7 @@ module skr_window_read
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) r5_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) r5_valid_r <= 1'b0;
     else if (advance) r5_valid_r <= r4_valid_r;
   end
 
@@ -282,18 +283,20 @@ module skr_window_read
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_first_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r0_valid_r |-> r0_req_r.first_row[$clog2(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      r0_valid_r |-> r0_req_r.first_row[$clog2(
       STRIPE_ROW_STEP
   )-1:0] == '0)
   else $error("skr_window_read: first row of a stripe is not a multiple of 32");
 
   a_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r0_valid_r |-> r0_req_r.level != 2'd0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      r0_valid_r |-> r0_req_r.level != 2'd0)
   else $error("skr_window_read: level outside 1 to 3");
 
   for (genvar coord = 0; coord < COORDS; coord++) begin : g_present
     a_row_present :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
         r2_valid_r |-> behind[coord] < PAIR_COUNT_W'(NUM_SLOTS))
     else $error("skr_window_read: read of a row that is not stored");
   end
@@ -301,7 +304,7 @@ module skr_window_read
   for (genvar pix = 0; pix < READ_PIX; pix++) begin : g_footprint
     for (genvar other = pix + 1; other < READ_PIX; other++) begin : g_other
       a_one_quad_per_bank :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
           r4_valid_r && pix_bank[pix] == pix_bank[other] |-> pix_addr[pix] == pix_addr[other])
       else $error("skr_window_read: footprint needs two quads of one bank");
     end

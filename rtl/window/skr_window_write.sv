@@ -5,6 +5,7 @@ module skr_window_write
 (
     input  logic        i_clk,
     input  logic        i_rst_n,
+    input  logic        i_flush,
     input  logic        i_freeze,
     input  dim_t        i_frame_h,
     input  logic        i_g_valid,
@@ -60,7 +61,7 @@ module skr_window_write
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) col_count_r <= '0;
+    if (!i_rst_n || i_flush) col_count_r <= '0;
     else if (take) col_count_r <= quad_col + 1'b1;
   end
 
@@ -94,7 +95,7 @@ module skr_window_write
   assign pair_done = take && write_row && i_g.eol;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       next_pair_r <= '0;
       next_slot_r <= '0;
       first_row_r <= '0;
@@ -144,7 +145,7 @@ module skr_window_write
   logic        [BANK_ADDR_W-1:0] slot_base;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) form_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) form_valid_r <= 1'b0;
     else form_valid_r <= take && write_row;
   end
 
@@ -196,7 +197,7 @@ module skr_window_write
   slot_t       newest_slot_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       drain_pending_r <= 1'b0;
       newest_pair_r   <= '1;
       newest_slot_r   <= slot_t'(NUM_SLOTS - 1);
@@ -245,7 +246,7 @@ module skr_window_write
   assign row_pairs = COL_COUNT_W'(width >> 1) + COL_COUNT_W'(GAUSS_MARGIN);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       ahead_row_r   <= '0;
       ahead_pair_r  <= '0;
       ahead_left_r  <= '0;
@@ -289,7 +290,7 @@ module skr_window_write
   );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) freeze_req_r <= 1'b0;
+    if (!i_rst_n || i_flush) freeze_req_r <= 1'b0;
     else freeze_req_r <= blocked_here || blocked_next;
   end
 
@@ -299,33 +300,34 @@ module skr_window_write
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_stripe_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       take && i_g.sos |-> i_g.sol && i_g.row == '0)
   else $error("skr_window_write: a stripe must start at row 0");
 
   a_column_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       take |-> i_g.col == col_t'(i_g.x0) - col_t'(GAUSS_MARGIN) + col_t'({quad_col, 1'b0}))
   else $error("skr_window_write: pair out of column order");
 
   a_row_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       take && !i_g.sos |-> row_y == ahead_row_r)
   else $error("skr_window_write: row out of order");
 
   a_retention :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) form_valid_r |-> !overwrites_needed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      form_valid_r |-> !overwrites_needed(
       form_pair_r, i_oldest_row
   ))
   else $error("skr_window_write: a needed row was overwritten");
 
   a_one_pair_draining :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       form_valid_r && form_last_r |-> !drain_pending_r)
   else $error("skr_window_write: a pair finished while the previous one was still queued");
 
   a_stripe_base :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_row_r[$clog2(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) first_row_r[$clog2(
       STRIPE_ROW_STEP
   )-1:0] == '0)
   else $error("skr_window_write: stripe base is not a multiple of 32");

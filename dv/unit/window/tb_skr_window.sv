@@ -39,11 +39,13 @@ module tb_skr_window;
   localparam int ONE = 1 << 16;
   localparam int WATCHDOG_CLOCKS = 20000;
   localparam int NEWEST_DELAY = 16;  // clocks from a pair's last pixel to o_newest_row
+  localparam int CUT_READS = 4;  // reads inside when the flush is given
   localparam real PI = 3.14159265358979;
 
   // SIGNALS
   logic                        clk;
   logic                        rst_n;
+  logic                        flush;
   dim_t                        frame_w;
   dim_t                        frame_h;
   logic                        freeze;
@@ -74,6 +76,7 @@ module tb_skr_window;
   skr_window u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
+      .i_flush         (flush),
       .i_frame_w       (frame_w),
       .i_frame_h       (frame_h),
       .i_freeze        (freeze),
@@ -189,6 +192,11 @@ module tb_skr_window;
   int clamped_reads = 0;
   int repeated_reads = 0;
   int newest_prev = -1;
+
+  // Flush requested by the test and carried out by the driver
+  bit cut_request = 0;
+  bit cut_done = 0;
+  int cut_reads = 0;  // reads inside at the flush
 
   function automatic void fail(string message);
     failed++;
@@ -513,12 +521,12 @@ module tb_skr_window;
 
   // Handshakes are sampled before the clock edge updates the window.
   always @(posedge clk) begin
-    took_pair = rst_n && g_valid && !freeze;
+    took_pair = rst_n && !flush && g_valid && !freeze;
     stream_moved = rst_n && !freeze;
     taken_pair = g;
     any_request = 0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      took_req[port] = rst_n && req_valid[port] && ready[port];
+      took_req[port] = rst_n && !flush && req_valid[port] && ready[port];
       if (req_valid[port]) any_request = 1;
     end
     if (rst_n) begin
@@ -582,8 +590,44 @@ module tb_skr_window;
     end
   end
 
+  // The flush is given for one clock with a pair and reads presented, which it
+  // drops. Responses in that clock are still checked. In the next clock every
+  // read and pair of the cut pass is forgotten, and the stored-row counter is
+  // back at its value after reset.
+  task automatic flush_clock();
+    flush = 1'b1;
+    cut_reads = expected[0].size() + expected[1].size();
+  endtask
+
+  task automatic after_flush();
+    flush = 1'b0;
+    if (!idle || rsp_valid != '0 || freeze_req || newest_row != 16'hFFFF || first_row != '0)
+      fail("window not empty in the clock after the flush");
+    streaming = 0;
+    jobs.delete();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      expected[port].delete();
+      port_queue[port].delete();
+      presenting[port] = 0;
+    end
+    g_valid = 1'b0;
+    req_valid = '0;
+    expected_first_row = 0;
+    stripe_first_row = 0;
+    stripe_begun = 0;
+    taken_row = 0;
+    fed_row = -1;
+    newest_prev = -1;
+    cut_done = 1;
+  endtask
+
   always @(negedge clk) begin
     cycle++;
+    if (flush) after_flush();
+    else if (cut_request && expected[0].size() + expected[1].size() >= CUT_READS) begin
+      cut_request = 0;
+      flush_clock();
+    end
     if (rst_n) begin
 
       // Pairs taken, then the next payload or a bubble
@@ -688,6 +732,31 @@ module tb_skr_window;
         name, octave, width, height, num_stripes, passed - passed_before, cycle - clocks_before);
   endtask
 
+  // Runs part of an octave and then flushes once several reads are inside.
+  task automatic cut_pass(string name, int cut_pairs);
+    longint pairs_before = pairs_taken;
+    select_octave(octave);
+    frame_w = dim_t'(width);
+    frame_h = dim_t'(height);
+    start_stripe(0);
+    streaming = 1;
+    last_progress = cycle;
+    while (streaming && failed == 0 && pairs_taken - pairs_before < cut_pairs) begin
+      @(negedge clk);
+      if (cycle - last_progress > WATCHDOG_CLOCKS) begin
+        fail($sformatf("%s: no progress for %0d clocks before the flush", name, WATCHDOG_CLOCKS));
+        break;
+      end
+    end
+    cut_done = 0;
+    cut_request = 1;
+    while (!cut_done && streaming && failed == 0) @(negedge clk);
+    if (!cut_done) fail($sformatf("%s: the pass ended before the flush", name));
+    repeat (4) @(negedge clk);
+    $display("tb_skr_window: %s flushed after %0d pairs with %0d reads inside", name,
+             pairs_taken - pairs_before, cut_reads);
+  endtask
+
   // TEST
   initial begin
     real reads_per_clock;
@@ -697,6 +766,7 @@ module tb_skr_window;
     void'($urandom(seed));
 
     rst_n = 1'b0;
+    flush = 1'b0;
     g_valid = 1'b0;
     other_req = 1'b0;
     oldest_row = '0;
@@ -712,6 +782,9 @@ module tb_skr_window;
     load_frame("blobs_256x128", "one_octave", 1, 208, 120);
     octave = 0;
     if (failed == 0) run_pass("blobs_208x120");
+
+    // A flush in mid-stream, then the next passes from a window just flushed
+    if (failed == 0) cut_pass("blobs_208x120", 2000);
 
     // Octave 3 has stripes of 27 rows, so the last row of each is copied, and octave 2
     // has stripes of 54 rows. Both skip counter values at every stripe start.
