@@ -6,6 +6,7 @@ module skr_desc
 (
     input  logic        i_clk,
     input  logic        i_rst_n,
+    input  logic        i_flush,
     input  dim_t        i_frame_w,    // octave size, for the checks only
     input  dim_t        i_frame_h,
     // ORIENTATION JOBS
@@ -79,6 +80,7 @@ module skr_desc
   ) u_headers (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_push (accept),
       .i_data (header),
       .o_full (header_full),
@@ -92,6 +94,7 @@ module skr_desc
   skr_desc_lattice u_lattice (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
       .i_job_valid (i_job_valid && !header_full),
       .o_job_ready (setup_ready),
       .i_x         (i_job.kp.x_fin),
@@ -115,6 +118,7 @@ module skr_desc
   skr_desc_grad u_grad (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
       .i_rsp_valid(i_rsp_valid),
       .i_rsp      (i_rsp),
       .o_valid    (cell_valid),
@@ -128,6 +132,7 @@ module skr_desc
   skr_desc_hist u_hist (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
       .i_valid     (cell_valid),
       .i_mag       (cell_mag),
       .i_angle     (cell_angle),
@@ -145,6 +150,7 @@ module skr_desc
   skr_desc_norm u_norm (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
       .i_wr_valid  (hist_wr_valid),
       .i_wr_step   (hist_wr_step),
       .i_wr_data   (hist_wr_data),
@@ -165,34 +171,34 @@ module skr_desc
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_job_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_job_valid && !o_job_ready |=> i_job_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_job_valid && !o_job_ready && !i_flush |=> i_job_valid && $stable(
       i_job
   ))
   else $error("skr_desc: job changed before it was taken");
 
   a_job_inside :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       accept |-> i_job.kp.x_fin < i_frame_w && i_job.kp.y_fin < i_frame_h)
   else $error("skr_desc: keypoint outside the octave");
 
   a_record_header :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid |-> !header_empty)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_rec_valid |-> !header_empty)
   else $error("skr_desc: descriptor without a header");
 
   a_record_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_rec_valid && !i_rec_ready && !i_flush |=> o_rec_valid && $stable(
       o_rec
   ))
   else $error("skr_desc: record changed before it was taken");
 
   a_response_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> !header_empty)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_rsp_valid |-> !header_empty)
   else $error("skr_desc: response without a job");
 
   a_header_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       header_count <= HEADER_COUNT_W'(HEADER_DEPTH))
   else $error("skr_desc: header count out of range");
 `endif

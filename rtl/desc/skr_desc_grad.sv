@@ -6,6 +6,7 @@ module skr_desc_grad
 (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  logic                  i_flush,
     input  logic                  i_rsp_valid,
     input  win_rsp_t              i_rsp,
     output logic                  o_valid,
@@ -58,7 +59,7 @@ module skr_desc_grad
   cell_tag_t grad_tag_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       rsp_valid_r <= 1'b0;
       gi_r        <= '0;
       gj_r        <= '0;
@@ -144,7 +145,7 @@ module skr_desc_grad
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       sums_valid_r <= 1'b0;
       grad_valid_r <= 1'b0;
     end else begin
@@ -160,6 +161,7 @@ module skr_desc_grad
   ) u_vector (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_valid(grad_valid_r),
       .i_du   (du_r),
       .i_dv   (dv_r),
@@ -177,15 +179,18 @@ module skr_desc_grad
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_rsp_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> !$isunknown(i_rsp))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_rsp_valid |-> !$isunknown(
+      i_rsp
+  ))
   else $error("skr_desc_grad: unknown response");
 
   a_group_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) gi_r <= LAST_GROUP && gj_r <= LAST_GROUP)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      gi_r <= LAST_GROUP && gj_r <= LAST_GROUP)
   else $error("skr_desc_grad: group counter out of range");
 
   a_grad_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) grad_valid_r |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) grad_valid_r |-> !$isunknown(
       {du_r, dv_r, grad_tag_r}
   ))
   else $error("skr_desc_grad: unknown gradient");

@@ -7,6 +7,7 @@ module skr_desc_hist
 (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_flush,
     // CELLS
     input  logic                      i_valid,
     input  mag_t        [  LANES-1:0] i_mag,
@@ -126,6 +127,7 @@ module skr_desc_hist
     ) u_vote (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
+        .i_flush(i_flush),
         .i_valid(s1_valid_r),
         .i_a    (s1_mag_r[lane]),
         .i_b    (s1_weight_r[lane]),
@@ -178,6 +180,7 @@ module skr_desc_hist
     ) u_spread (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
+        .i_flush(i_flush),
         .i_valid(vote_valid),
         .i_a    (vote[lane]),
         .i_b    (s3_angle_r[lane][FRAC_A_W-1:0]),
@@ -365,7 +368,7 @@ module skr_desc_hist
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int element = 0; element < BINS; element++) begin
-        if (!i_rst_n) begin
+        if (!i_rst_n || i_flush) begin
           acc_r[lane][element] <= '0;
         end else begin
           automatic logic [2:0] bank = {element[5], element[3], element[0]};
@@ -413,7 +416,7 @@ module skr_desc_hist
 
   // CONTROL
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       s1_valid_r   <= 1'b0;
       s2_valid_r   <= 1'b0;
       s3_valid_r   <= 1'b0;
@@ -474,14 +477,14 @@ module skr_desc_hist
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_clash :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       drain_fire |-> ((acc_hit[0] | acc_hit[1] | acc_hit[2] | acc_hit[3]) & drain_clear) == '0)
   else $error("skr_desc_hist: a vote and the drain met in one bin");
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     for (genvar bank = 0; bank < SUB_BANKS; bank++) begin : g_bank
       a_no_overflow :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
           s8_valid_r && s8_update_r[lane][bank].valid |->
           {1'b0, acc_r[lane][element_of(
           bank, s8_update_r[lane][bank].entry
@@ -491,11 +494,12 @@ module skr_desc_hist
   end
 
   a_bin_rows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bin_rows_r < row_count_t'(GROUPS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      bin_rows_r < row_count_t'(GROUPS))
   else $error("skr_desc_hist: group row count out of range");
 
   a_jobs_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       s8_valid_r && s8_mark_r.last_job |-> bin_job_r == drain_job_r[0])
   else $error("skr_desc_hist: binning ran two jobs ahead of the drain");
 `endif

@@ -7,6 +7,7 @@ module skr_desc_lattice
 (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_flush,
     // JOB
     input  logic                      i_job_valid,
     output logic                      o_job_ready,
@@ -116,6 +117,7 @@ module skr_desc_lattice
   ) u_rotate (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_valid(accept),
       .i_angle(i_angle),
       .i_tag  (1'b0),
@@ -139,6 +141,7 @@ module skr_desc_lattice
   ) u_cs_product (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_valid(rotate_valid),
       .i_a    (cs_magnitude),
       .i_b    (spacing_r),
@@ -155,6 +158,7 @@ module skr_desc_lattice
   ) u_sn_product (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_valid(rotate_valid),
       .i_a    (sn_magnitude),
       .i_b    (spacing_r),
@@ -200,7 +204,7 @@ module skr_desc_lattice
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       setup_busy_r   <= 1'b0;
       axis_valid_r   <= 1'b0;
       corner_valid_r <= 1'b0;
@@ -299,7 +303,7 @@ module skr_desc_lattice
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       issue_busy_r <= 1'b0;
       issue_job_r  <= '0;
       gi_r         <= '0;
@@ -335,31 +339,32 @@ module skr_desc_lattice
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_request_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_win_valid && !i_win_ready |=> o_win_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_win_valid && !i_win_ready && !i_flush |=> o_win_valid && $stable(
       o_win_req
   ))
   else $error("skr_desc_lattice: request changed before it was taken");
 
   a_spacing_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       accept |-> spacing_index < (SPACING_INDEX_W + 1)'(1 << SPACING_INDEX_W))
   else $error("skr_desc_lattice: scale beyond the spacing table");
 
   a_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> i_level != 2'd0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) accept |-> i_level != 2'd0)
   else $error("skr_desc_lattice: level outside 1 to 3");
 
   a_setup_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) corner_valid_r |-> !params_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      corner_valid_r |-> !params_valid_r)
   else $error("skr_desc_lattice: set-up overwrote waiting parameters");
 
   a_drain_behind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_distance <= 2'd2)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) job_distance <= 2'd2)
   else $error("skr_desc_lattice: drain more than two jobs behind");
 
   a_drain_rows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_rows < 3'(SPATIAL))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_drain_rows < 3'(SPATIAL))
   else $error("skr_desc_lattice: drain row count out of range");
 `endif
 

@@ -6,6 +6,7 @@ module skr_desc_norm
 (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_flush,
     // MERGED HISTOGRAM
     input  logic                      i_wr_valid,
     input  step_t                     i_wr_step,
@@ -135,6 +136,7 @@ module skr_desc_norm
   ) u_sum_v (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_valid(s2_valid_r),
       .i_last (s2_last_r),
       .i_value(s2_value_r),
@@ -201,6 +203,7 @@ module skr_desc_norm
   ) u_rsqrt (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_valid(rsqrt_valid),
       .i_a    (rsqrt_in),
       .i_tag  (rsqrt_tag),
@@ -241,6 +244,7 @@ module skr_desc_norm
     ) u_scale (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
+        .i_flush(i_flush),
         .i_valid(a_valid_r[0]),
         .i_a    (v_data[position]),
         .i_b    (a_y_r),
@@ -280,6 +284,7 @@ module skr_desc_norm
   ) u_sum_a (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_valid(a_clamp_valid_r),
       .i_last (a_clamp_last_r),
       .i_value(a_clamp_r),
@@ -334,6 +339,7 @@ module skr_desc_norm
     ) u_bytes (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
+        .i_flush(i_flush),
         .i_valid(b_valid_r[0]),
         .i_a    (abuf_data[position]),
         .i_b    (b_y_r),
@@ -375,7 +381,7 @@ module skr_desc_norm
 
   // PASS CONTROL
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       row_full_r      <= '0;
       s_busy_r        <= 1'b0;
       s_read_r        <= 1'b0;
@@ -495,33 +501,33 @@ module skr_desc_norm
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_row_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_wr_valid |-> !row_full_r[i_wr_step[STEP_W-1-:2]])
   else $error("skr_desc_norm: histogram row written before it was read");
 
   a_rsqrt_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s_sum_valid |-> !s_req_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) s_sum_valid |-> !s_req_r)
   else $error("skr_desc_norm: second pass-1 sum before the first was taken");
 
   a_y1_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       rsqrt_out_valid && !rsqrt_out_tag.pass |-> !y1_valid_r[rsqrt_out_tag.bank])
   else $error("skr_desc_norm: pass-1 result overwritten");
 
   a_y2_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       rsqrt_out_valid && rsqrt_out_tag.pass |-> !y2_valid_r[rsqrt_out_tag.bank])
   else $error("skr_desc_norm: pass-2 result overwritten");
 
   a_desc_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_desc_valid && !i_desc_ready |=> o_desc_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_desc_valid && !i_desc_ready && !i_flush |=> o_desc_valid && $stable(
       o_desc
   ))
   else $error("skr_desc_norm: descriptor changed before it was taken");
 
   a_clamp_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       a_clamp_valid_r |-> a_clamp_r[0] <= CLAMP_W'(CLAMP_LIMIT))
   else $error("skr_desc_norm: clamped value above 0.2");
 `endif

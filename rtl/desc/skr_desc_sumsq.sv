@@ -7,6 +7,7 @@ module skr_desc_sumsq
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
+    input  logic                            i_flush,
     input  logic                            i_valid,
     input  logic                            i_last,
     input  logic [PASS_WIDTH-1:0][IN_W-1:0] i_value,
@@ -41,6 +42,7 @@ module skr_desc_sumsq
     ) u_square (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
+        .i_flush(i_flush),
         .i_valid(i_valid),
         .i_a    (i_value[position]),
         .i_b    (i_value[position]),
@@ -70,7 +72,7 @@ module skr_desc_sumsq
 
   // ACCUMULATOR
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       pair_valid_r <= 1'b0;
       quad_valid_r <= 1'b0;
       first_r      <= 1'b1;
@@ -89,12 +91,12 @@ module skr_desc_sumsq
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       quad_valid_r && !first_r |-> {1'b0, acc_r} + (SUM_W + 1)'(quad_r) < (SUM_W + 1)'(1) << SUM_W)
   else $error("skr_desc_sumsq: sum beyond %0d bits", SUM_W);
 
   a_input_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_valid |-> !$isunknown(
       {i_value, i_last}
   ))
   else $error("skr_desc_sumsq: unknown input");

@@ -75,6 +75,7 @@ module tb_skr_desc;
   // DUT
   logic clk = 1'b0;
   logic rst_n;
+  logic flush = 1'b0;
   dim_t frame_w;
   dim_t frame_h;
   logic job_valid;
@@ -96,6 +97,7 @@ module tb_skr_desc;
   skr_desc u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
+      .i_flush    (flush),
       .i_frame_w  (frame_w),
       .i_frame_h  (frame_h),
       .i_job_valid(job_valid),
@@ -425,9 +427,10 @@ module tb_skr_desc;
   endfunction
 
   // JOB DRIVER
-  // Handshakes are decided on the clock edge from the values before it.
+  // Handshakes are decided on the clock edge from the values before it. A job
+  // taken in the clock of a flush is dropped with the rest.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       job_valid <= 1'b0;
       job       <= '0;
     end else begin
@@ -501,6 +504,12 @@ module tb_skr_desc;
       win_ready <= 1'b0;
       rsp_valid <= 1'b0;
       rec_ready <= 1'b0;
+      pending.delete();
+      lattices.delete();
+      request_group = 0;
+    end else if (flush) begin
+      // The window memory is flushed too, so no response of the cut jobs comes.
+      rsp_valid <= 1'b0;
       pending.delete();
       lattices.delete();
       request_group = 0;
@@ -690,6 +699,41 @@ module tb_skr_desc;
     $display("tb_skr_desc: %0s reset among jobs in flight, %0d checked so far", scene, passed);
   endtask
 
+  // A flush among jobs in flight. Records taken in its clock still count, and the
+  // unit must be empty in the next clock and give whole records after it.
+  task automatic run_flush(string scene);
+    bit ok;
+    bit busy;
+    load_scene(scene, ok);
+    if (!ok) return;
+    frame_w = dim_t'(scene_w);
+    frame_h = dim_t'(scene_h);
+    win_stall_percent = 15;
+    rec_stall_percent = 40;
+    rec_burst_permille = 5;
+    job_gap_percent = 0;
+    latency_min = 1;
+    latency_max = 8;
+    add_random_jobs(6);
+    repeat (200 + $urandom_range(150, 0)) @(posedge clk);
+    busy = !idle;
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    @(negedge clk);
+    if (!busy) fail($sformatf("%0s: unit idle when the flush was given", scene));
+    if (!idle || rec_valid || win_valid)
+      fail($sformatf("%0s: unit not empty after the flush", scene));
+    jobs.delete();
+    job_names.delete();
+    expected.delete();
+    @(posedge clk);
+    add_random_jobs(6);
+    drive_jobs();
+    wait_drained({scene, " after a flush"});
+    $display("tb_skr_desc: %0s flush among jobs in flight, %0d checked so far", scene, passed);
+  endtask
+
   // The record port held long enough to fill every store, so the reads must wait.
   task automatic run_backpressure(string scene);
     bit ok;
@@ -758,6 +802,7 @@ module tb_skr_desc;
     run_scene("noise_128x128", random_jobs, 0);
     run_scene("mixed_rot30_256x256", random_jobs, 0);
     run_scene("flat_64x64", random_jobs / 4, 1);
+    run_flush("noise_128x128");
     run_reset("blobs_256x128");
     run_backpressure("mixed_rot30_256x256");
     run_throughput("noise_128x128", 24);
