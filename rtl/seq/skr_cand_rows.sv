@@ -9,6 +9,7 @@ module skr_cand_rows
 ) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
+    input  logic                   i_flush,
     input  logic [ROW_COUNT_W-1:0] i_first_row,
     input  logic                   i_cand_pulse,
     input  logic                   i_cand_valid,
@@ -43,6 +44,7 @@ module skr_cand_rows
   ) u_queued (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_push (i_cand_pulse),
       .i_data (i_first_row),
       .o_full (queued_full),
@@ -67,6 +69,7 @@ module skr_cand_rows
   ) u_inside (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_push (i_cand_take),
       .i_data ({queued_head, reserve_of(queued_head, i_cand_y), i_cand_y}),
       .o_full (inside_full),
@@ -103,19 +106,19 @@ module skr_cand_rows
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_queued_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cand_pulse |-> !queued_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_cand_pulse |-> !queued_full)
   else $error("skr_cand_rows: more candidates than the candidate queue holds");
 
   a_inside_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cand_take |-> !inside_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_cand_take |-> !inside_full)
   else $error("skr_cand_rows: more candidates than the refiner holds");
 
   a_taken_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cand_take |-> !queued_empty)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_cand_take |-> !queued_empty)
   else $error("skr_cand_rows: candidate taken before its detection was seen");
 
   a_result_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_res_take |-> !inside_empty)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_res_take |-> !inside_empty)
   else $error("skr_cand_rows: result without a candidate");
 `endif
 

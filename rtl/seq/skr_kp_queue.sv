@@ -8,6 +8,7 @@ module skr_kp_queue
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_flush,
     input dim_t i_frame_h,
     input logic i_cap_en,  // low while the budget selector decides
     input logic i_push_valid,
@@ -60,7 +61,7 @@ module skr_kp_queue
   assign keep = !i_cap_en || (tile_count < TILE_COUNT_W'(TILE_CAP));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       row_valid_r  <= 1'b0;
       row_base_r   <= '0;
       tile_row_r   <= '0;
@@ -95,6 +96,7 @@ module skr_kp_queue
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_push (push),
       .i_data ({i_push_first_row, i_push_kp}),
       .o_full (full),
@@ -130,7 +132,7 @@ module skr_kp_queue
   assign pop = o_kp_valid && i_kp_ready;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ori_first_row_r <= '0;
+    if (!i_rst_n || i_flush) ori_first_row_r <= '0;
     else if (pop) ori_first_row_r <= head_first_row;
   end
 
@@ -145,23 +147,23 @@ module skr_kp_queue
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count <= COUNT_W'(BOUND))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) count <= COUNT_W'(BOUND))
   else $error("skr_kp_queue: more keypoints queued than three tile rows can hold");
 
   a_release_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_kp_valid && !i_kp_ready |=> o_kp_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_kp_valid && !i_kp_ready && !i_flush |=> o_kp_valid && $stable(
       o_kp
   ))
   else $error("skr_kp_queue: keypoint withdrawn before it was taken");
 
   a_tile_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       take && row_valid_r && row_base_r == i_push_first_row |-> tile_row >= tile_row_r)
   else $error("skr_kp_queue: keypoints of a stripe out of row order");
 
   a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid |-> o_push_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_push_valid |-> o_push_ready)
   else $error("skr_kp_queue: the refiner waited on a full queue");
 `endif
 

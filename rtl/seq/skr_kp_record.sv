@@ -4,6 +4,7 @@ module skr_kp_record
 (
     input  logic     i_clk,
     input  logic     i_rst_n,
+    input  logic     i_flush,
     input  logic     i_job_valid,
     output logic     o_job_ready,
     input  ori_job_t i_job,
@@ -39,7 +40,7 @@ module skr_kp_record
 
   // OUTPUT REGISTER
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) valid_r <= 1'b0;
     else if (o_job_ready) valid_r <= i_job_valid;
   end
 
@@ -55,14 +56,14 @@ module skr_kp_record
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_rec_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_rec_valid && !i_rec_ready && !i_flush |=> o_rec_valid && $stable(
       o_rec
   ))
   else $error("skr_kp_record: record changed while stalled");
 
   a_level_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_job_valid |-> i_job.kp.level inside {2'd1, 2'd2, 2'd3})
   else $error("skr_kp_record: keypoint level outside 1 to 3");
 `endif

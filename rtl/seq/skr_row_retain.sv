@@ -10,6 +10,7 @@ module skr_row_retain
 ) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
+    input  logic                   i_flush,
     input  logic [ROW_COUNT_W-1:0] i_newest_row,
     input  logic [ROW_COUNT_W-1:0] i_first_row,
     // ORIENTATION UNIT
@@ -66,6 +67,7 @@ module skr_row_retain
   ) u_jobs (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_push (i_job_take),
       .i_data (reserve_of(i_ori_first_row, i_job_y)),
       .o_full (jobs_full),
@@ -77,7 +79,7 @@ module skr_row_retain
   /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) job_first_row_r <= '0;
+    if (!i_rst_n || i_flush) job_first_row_r <= '0;
     else if (i_job_take) job_first_row_r <= i_ori_first_row;
   end
 
@@ -105,7 +107,7 @@ module skr_row_retain
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) oldest_r <= '0;
+    if (!i_rst_n || i_flush) oldest_r <= '0;
     else oldest_r <= oldest;
   end
 
@@ -115,15 +117,17 @@ module skr_row_retain
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_job_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_take |-> !jobs_full || i_rec_take)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_job_take |-> !jobs_full || i_rec_take)
   else $error("skr_row_retain: more jobs than the record unit holds");
 
   a_job_allowed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_take |-> i_job_valid && o_job_allow)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_job_take |-> i_job_valid && o_job_allow)
   else $error("skr_row_retain: job of another stripe taken");
 
   a_record_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_take |-> !jobs_empty)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_rec_take |-> !jobs_empty)
   else $error("skr_row_retain: record without a job");
 `endif
 
