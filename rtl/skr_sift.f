@@ -66,6 +66,7 @@ seq/skr_kp_queue.sv
 seq/skr_select_ctrl.sv
 seq/skr_row_retain.sv
 seq/skr_kp_record.sv
+seq/skr_kp_count.sv
 kppath/skr_kp_path.sv
 merge/skr_merge_pkg.sv
 merge/skr_stage_write.sv

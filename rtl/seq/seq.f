@@ -10,3 +10,4 @@ skr_kp_queue.sv
 skr_select_ctrl.sv
 skr_row_retain.sv
 skr_kp_record.sv
+skr_kp_count.sv
