@@ -104,7 +104,7 @@ module skr_filter_vert
   assign side_hit = side_valid_r && (side_pair_r == in_tag_r.pair);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) side_valid_r <= 1'b0;
+    if (!i_rst_n || i_flush) side_valid_r <= 1'b0;
     else if (line_clash) side_valid_r <= 1'b1;
     else if (line_wr_en && (line_tag_r.pair == side_pair_r)) side_valid_r <= 1'b0;
   end
@@ -140,7 +140,7 @@ module skr_filter_vert
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       read_half_r <= 1'b0;
       read_side_r <= 1'b0;
     end else if (line_rd_en) begin
@@ -279,7 +279,7 @@ module skr_filter_vert
   else $error("skr_filter_vert: line buffer read and write of one address");
 
   a_side_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(line_clash && side_hit))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !(line_clash && side_hit))
   else $error("skr_filter_vert: side register replaced while it is read");
 
   a_dots_in_step :
