@@ -12,6 +12,7 @@ module skr_kp_path
 ) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
+    input  logic                   i_flush,           // stop flush of every unit inside
     // SETTINGS OF THE PASS
     input  dim_t                   i_frame_w,
     input  dim_t                   i_frame_h,
@@ -71,6 +72,7 @@ module skr_kp_path
   skr_window u_window (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_flush         (i_flush),
       .i_frame_w       (i_frame_w),
       .i_frame_h       (i_frame_h),
       .i_freeze        (i_freeze),
@@ -119,6 +121,7 @@ module skr_kp_path
   ) u_cand_rows (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_flush           (i_flush),
       .i_first_row       (first_row),
       .i_cand_pulse      (i_cand_pulse),
       .i_cand_valid      (i_cand_valid),
@@ -141,6 +144,7 @@ module skr_kp_path
   skr_refine u_refine (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
       .i_contrast  (i_contrast),
       .i_edge_ratio(i_edge_ratio),
       .i_cand_valid(i_cand_valid),
@@ -178,7 +182,7 @@ module skr_kp_path
     keypoint_t  kept;
     tile_row_t  select_oldest_row;
     row_t       rows_done;
-    logic       select_flush;
+    logic       stripe_end;
     row_count_t select_first_row;
     logic       unit_idle;
 
@@ -191,12 +195,13 @@ module skr_kp_path
     ) u_select (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
+        .i_flush        (i_flush),
         .i_budget       (i_budget),
         .i_acc_valid    (acc_valid),
         .o_acc_ready    (acc_ready),
         .i_acc          (res.kp),
         .i_rows_done    (rows_done),
-        .i_flush        (select_flush),
+        .i_stripe_end   (stripe_end),
         .o_kept_valid   (kept_valid),
         .i_kept_ready   (budget_on && push_ready),
         .o_kept         (kept),
@@ -212,6 +217,7 @@ module skr_kp_path
     ) u_select_ctrl (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
+        .i_flush           (i_flush),
         .i_frame_h         (i_frame_h),
         .i_newest_row      (newest_row),
         .i_acc_valid       (accepted),
@@ -226,7 +232,7 @@ module skr_kp_path
         .i_select_idle     (unit_idle),
         .i_oldest_row      (select_oldest_row),
         .o_rows_done       (rows_done),
-        .o_flush           (select_flush),
+        .o_stripe_end      (stripe_end),
         .o_first_row       (select_first_row),
         .o_reserve_valid   (select_reserve_valid),
         .o_reserve         (select_reserve)
@@ -271,6 +277,7 @@ module skr_kp_path
   ) u_kp_queue (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_flush         (i_flush),
       .i_frame_h       (i_frame_h),
       .i_cap_en        (!budget_on),
       .i_push_valid    (push_valid),
@@ -297,6 +304,7 @@ module skr_kp_path
   skr_orient u_orient (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
       .i_frame_w     (i_frame_w),
       .i_frame_h     (i_frame_h),
       .i_kp_valid    (kp_valid),
@@ -336,6 +344,7 @@ module skr_kp_path
   ) u_retain (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_flush         (i_flush),
       .i_newest_row    (newest_row),
       .i_first_row     (first_row),
       .i_ori_idle      (ori_idle),
@@ -364,6 +373,7 @@ module skr_kp_path
     skr_desc u_desc (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
+        .i_flush    (i_flush),
         .i_frame_w  (i_frame_w),
         .i_frame_h  (i_frame_h),
         .i_job_valid(job_valid),
@@ -390,6 +400,7 @@ module skr_kp_path
     skr_kp_record u_kp_record (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
+        .i_flush    (i_flush),
         .i_job_valid(job_valid),
         .o_job_ready(job_ready),
         .i_job      (ori_job),
@@ -419,6 +430,7 @@ module skr_kp_path
   ) u_rec_rows (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_push (job_take),
       .i_data ({ori_job.kp.y_det, ori_first_row}),
       .o_full (rec_rows_full),
@@ -442,15 +454,17 @@ module skr_kp_path
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_rec_rows_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_take |-> !rec_rows_full || rec_take)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      job_take |-> !rec_rows_full || rec_take)
   else $error("skr_kp_path: more jobs than the record rows hold");
 
   a_rec_rows_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid |-> !rec_rows_empty)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_rec_valid |-> !rec_rows_empty)
   else $error("skr_kp_path: record without its job");
 
   a_rec_first_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_rec_valid |-> o_rec_first_row == job_first_row)
   else $error("skr_kp_path: record of another stripe than its jobs");
 `endif

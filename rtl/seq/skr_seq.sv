@@ -45,7 +45,7 @@ module skr_seq
     // Units
     input  logic                        i_bus_idle,
     input  logic                        i_front_idle,
-    output logic                        o_front_flush,
+    output logic                        o_flush,
     output logic                        o_stop,
     output logic                        o_stop_rewind,
     // Record merge
@@ -321,9 +321,11 @@ module skr_seq
   assign o_stop = stopping || stop_event;
   assign o_stop_rewind = (state_r == S_SETTLE) && settled;
 
-  // The front units restart from reset after a stop, so no part of the
-  // stopped frame reaches the next one. The pulse comes from a flop because
-  // it drives a reset.
+  // FLUSH
+  // The front and keypoint units are flushed in the one clock of S_FLUSH, once
+  // the bus units are idle, so no part of the stopped frame reaches the next
+  // one. The pulse comes from a flop because it reaches the control state of
+  // every one of those units.
   logic flush_r;
 
   always_ff @(posedge i_clk) begin
@@ -331,7 +333,7 @@ module skr_seq
     else flush_r <= (state_nxt == S_FLUSH);
   end
 
-  assign o_front_flush = flush_r;
+  assign o_flush = flush_r;
 
   // FRONT CYCLES
   // The clocks between two pairs are added when the later pair arrives, so

@@ -178,8 +178,7 @@ module skr_sift
   logic        [23:0] base_pitch;
   logic               bus_idle;
   logic               front_idle;
-  logic               front_flush;
-  logic               front_rst_n;
+  logic               flush;
   logic               stop;
   logic               stop_rewind;
   logic               pair_taken;
@@ -229,7 +228,7 @@ module skr_sift
       .o_base_pitch       (base_pitch),
       .i_bus_idle         (bus_idle),
       .i_front_idle       (front_idle),
-      .o_front_flush      (front_flush),
+      .o_flush            (flush),
       .o_stop             (stop),
       .o_stop_rewind      (stop_rewind),
       .o_pass_start       (pass_start),
@@ -255,22 +254,6 @@ module skr_sift
       .i_req   (freeze_req),
       .o_freeze(freeze)
   );
-
-  // FRONT RESET
-  // A stopped frame can leave a part of a row or a keypoint anywhere from the
-  // filter bank to the record unit, so the sequencer resets them before the
-  // next frame.
-  // The reset is held for two clocks. A one-clock pulse from a flop ends in the
-  // time step of its only edge, so a pipeline check would start an attempt on
-  // that edge and then find the stage flushed.
-  logic flush_hold_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) flush_hold_r <= 1'b0;
-    else flush_hold_r <= front_flush;
-  end
-
-  assign front_rst_n = i_rst_n && !front_flush && !flush_hold_r;
 
   // FETCHER
   logic                      fetch_idle;
@@ -322,7 +305,8 @@ module skr_sift
 
   skr_filter_bank u_filter (
       .i_clk      (i_clk),
-      .i_rst_n    (front_rst_n),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (flush),
       .i_freeze   (freeze[FREEZE_FILTER]),
       .i_kernels  (kernels[bank]),
       .i_pix_valid(pix_valid),
@@ -341,7 +325,8 @@ module skr_sift
 
   skr_detect u_detect (
       .i_clk       (i_clk),
-      .i_rst_n     (front_rst_n),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (flush),
       .i_freeze    (freeze[FREEZE_DETECT]),
       .i_frame_w   (frame_w),
       .i_frame_h   (frame_h),
@@ -377,7 +362,8 @@ module skr_sift
       .BUDGET_EN(BUDGET_EN)
   ) u_kp_path (
       .i_clk           (i_clk),
-      .i_rst_n         (front_rst_n),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (flush),
       .i_frame_w       (frame_w),
       .i_frame_h       (frame_h),
       .i_contrast      (cfg.contrast),

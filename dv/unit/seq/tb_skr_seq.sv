@@ -74,7 +74,7 @@ module tb_skr_seq;
   logic [23:0] base_pitch;
   logic bus_idle;
   logic front_idle;
-  logic front_flush;
+  logic flush;
   logic stop;
   logic stop_rewind;
   logic pair_taken;
@@ -126,7 +126,7 @@ module tb_skr_seq;
       .o_base_pitch       (base_pitch),
       .i_bus_idle         (bus_idle),
       .i_front_idle       (front_idle),
-      .o_front_flush      (front_flush),
+      .o_flush            (flush),
       .o_stop             (stop),
       .o_stop_rewind      (stop_rewind),
       .o_pass_start       (pass_start),
@@ -610,7 +610,7 @@ module tb_skr_seq;
     // Stop path
     if (!stopping || !in_frame) begin
       if (stop && now != done_clock + 1) fail("o_stop high outside a stopped frame");
-      if (front_flush) fail("o_front_flush in a frame that was not stopped");
+      if (flush) fail("o_flush in a frame that was not stopped");
       if (stop_rewind) fail("o_stop_rewind in a frame that was not stopped");
     end else begin
       if (stop && !stop_risen && now - stop_clock > max_stop_latency)
@@ -623,10 +623,10 @@ module tb_skr_seq;
         if (!bus_idle_after_stop) bus_idle_clock = now;
         bus_idle_after_stop = 1'b1;
       end
-      if (front_flush) begin
+      if (flush) begin
         flush_count++;
-        if (flush_count > 1) fail("o_front_flush pulsed twice");
-        else if (!bus_idle_after_stop) fail("o_front_flush before i_bus_idle was high");
+        if (flush_count > 1) fail("o_flush pulsed twice");
+        else if (!bus_idle_after_stop) fail("o_flush before i_bus_idle was high");
         else if (now - bus_idle_clock > max_flush_wait) max_flush_wait = int'(now - bus_idle_clock);
         flush_clock = now;
       end
@@ -634,7 +634,7 @@ module tb_skr_seq;
       if (stop_rewind) begin
         rewind_count++;
         if (rewind_count > 1) fail("o_stop_rewind pulsed twice");
-        else if (flush_count == 0 || now <= flush_clock) fail("o_stop_rewind before o_front_flush");
+        else if (flush_count == 0 || now <= flush_clock) fail("o_stop_rewind before o_flush");
         else if (!idle_after_flush)
           fail("o_stop_rewind before both units were idle after the flush");
         else if (now - flush_clock > max_rewind_wait) max_rewind_wait = int'(now - flush_clock);
@@ -833,7 +833,7 @@ module tb_skr_seq;
       if (!bus_idle) bus_busy_until = now + random_range(1, 80);
       front_hold = 1'b1;
     end
-    if (front_flush && front_hold) begin
+    if (flush && front_hold) begin
       front_hold = 1'b0;
       front_busy_until = now + random_range(1, 24);
     end
