@@ -82,6 +82,7 @@ module skr_sift
   localparam int unsigned FREEZE_BASE = 3;
   localparam int unsigned FREEZE_WINDOW = 4;
   localparam int unsigned NUM_FREEZE = 5;
+  localparam int unsigned KP_COUNT_W = 12;  // accepted keypoints inside the keypoint path
 
   // Counter slots follow the register map.
   function automatic int unsigned counter_slot(input logic [APB_ADDR_W-1:0] addr);
@@ -663,6 +664,26 @@ module skr_sift
   assign bus_idle = fetch_idle && base_idle && ring_idle && merge_idle;
   assign front_idle = filter_idle && detect_idle && !cand_valid && kp_idle;
 
+  // KEYPOINTS LEFT AT A STOP
+  logic                  accepted;
+  logic [KP_COUNT_W-1:0] drop_kp_stop;
+
+  assign accepted = refined && refine_outcome == REFINE_ACCEPTED;
+
+  skr_kp_count #(
+      .COUNT_W(KP_COUNT_W)
+  ) u_kp_count (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (flush),
+      .i_accepted     (accepted),
+      .i_oriented     (oriented),
+      .i_drop_tile_cap(drop_tile_cap),
+      .i_drop_budget  (drop_budget),
+      .i_drop_no_peak (drop_no_peak),
+      .o_stop_drops   (drop_kp_stop)
+  );
+
   // COUNTER EVENTS
   // Records lost to a stop come from the merge (never picked) and from the ring
   // writer (slots never made visible), both in the clock after the rewind.
@@ -674,7 +695,7 @@ module skr_sift
   always_comb begin
     count_inc = '0;
     count_inc[counter_slot(REG_CNT_CANDIDATES)] = 32'(cand_pulse);
-    count_inc[counter_slot(REG_CNT_ACCEPTED)] = 32'(refined && refine_outcome == REFINE_ACCEPTED);
+    count_inc[counter_slot(REG_CNT_ACCEPTED)] = 32'(accepted);
     count_inc[counter_slot(REG_CNT_REJ_CONTRAST)] =
         32'(refined && refine_outcome == REFINE_CONTRAST);
     count_inc[counter_slot(REG_CNT_REJ_EDGE)] = 32'(refined && refine_outcome == REFINE_EDGE);
@@ -686,6 +707,7 @@ module skr_sift
     count_inc[counter_slot(REG_CNT_DROP_BUDGET)] = 32'(drop_budget);
     count_inc[counter_slot(REG_CNT_DROP_NO_PEAK)] = 32'(drop_no_peak);
     count_inc[counter_slot(REG_CNT_ORIENTED)] = 32'(oriented);
+    count_inc[counter_slot(REG_CNT_DROP_KP_STOP)] = 32'(drop_kp_stop);
     count_inc[counter_slot(REG_CNT_DROP_RING_FULL)] = 32'(drop_full);
     count_inc[counter_slot(REG_CNT_DROP_ERROR)] = drop_error;
     count_inc[counter_slot(REG_CNT_RECORD_JOBS)] = 32'(record_job);
@@ -784,6 +806,27 @@ module skr_sift
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axi_awvalid |-> (32'(o_axi_awaddr[11:0]) + (32'(o_axi_awlen) + 1) * BEAT_BYTES <= AXI_BOUNDARY))
   else $error("skr_sift: write burst crosses 4 KB");
+
+  // Every accepted keypoint is counted once more, when it is oriented, dropped
+  // or left inside at a stop. The counters are read in the register file.
+  logic [NUM_COUNTERS-1:0][31:0] counters;
+  logic [            31:0]       accepted_total;
+  logic [            31:0]       left_total;
+
+  assign counters = u_regs.count;
+
+  always_comb begin
+    accepted_total = counters[counter_slot(REG_CNT_ACCEPTED)];
+    left_total = counters[counter_slot(REG_CNT_ORIENTED)];
+    left_total += counters[counter_slot(REG_CNT_DROP_TILE_CAP)];
+    left_total += counters[counter_slot(REG_CNT_DROP_BUDGET)];
+    left_total += counters[counter_slot(REG_CNT_DROP_NO_PEAK)];
+    left_total += counters[counter_slot(REG_CNT_DROP_KP_STOP)];
+  end
+
+  a_keypoints_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done |=> accepted_total == left_total)
+  else $error("skr_sift: %0d keypoints accepted, %0d left", accepted_total, left_total);
 `endif
 
 endmodule
