@@ -46,7 +46,8 @@ Units and folders
        checks), ``skr_freeze``, ``skr_cand_rows`` (stripe bases and
        rows of queued candidates), ``skr_kp_queue``, ``skr_select_ctrl``,
        ``skr_row_retain`` (the window's retention row), ``skr_kp_record``
-       (header-only records)
+       (header-only records), ``skr_kp_count`` (accepted keypoints inside
+       the keypoint path)
    * - ``rtl/kppath``
      - ``skr_kp_path`` (candidate queue head to records)
    * - ``rtl/merge``
@@ -340,8 +341,8 @@ descriptor the orientation job goes straight to the header-only formatter ``skr_
 ``skr_kp_path`` holds these units with the candidate stripe bases, the
 selector and its control, the keypoint queue, the window memory and the row
 retention, so the top only connects the front, the keypoint path and the
-writers. Its reset is the front reset of the top. Its ports besides clock and
-reset are listed below.
+writers. It takes the engine reset and the sequencer's flush (see "Stops and
+the flush"). Its ports besides clock, reset and flush are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -422,13 +423,13 @@ later. With the budget N on it keeps at most N keypoints a tile for up to
 three tile rows in flight, evicting the weakest kept one when a new one
 beats it, and releases a tile row, one keypoint a clock in detection order
 through a comparator tree over the eight tile heads, once ``i_rows_done``
-covers the row's last octave row or ``i_flush`` ends the stripe or pass.
-``i_rows_done`` covers the keypoints taken up to the same clock and must
-come to cover every row whose keypoints are all taken without waiting for a
-later keypoint. A flush is given at the end of every stripe and pass.
-``BUDGET`` must hold while the selector is busy. While it is not idle, the
-selector gives on ``o_oldest_row`` the tile row of the oldest keypoint it
-holds, searched from its output queue back to its first stage.
+covers the row's last octave row or ``i_stripe_end`` ends the stripe or
+pass. ``i_rows_done`` covers the keypoints taken up to the same clock and
+must come to cover every row whose keypoints are all taken without waiting
+for a later keypoint. A stripe end is given at the end of every stripe and
+pass. ``BUDGET`` must hold while the selector is busy. While it is not idle,
+the selector gives on ``o_oldest_row`` the tile row of the oldest keypoint
+it holds, searched from its output queue back to its first stage.
 
 ``skr_window`` stores G1, G2 and G3 of the running octave as 2x2 quads, one
 192-bit word a quad holding all three levels, in 16 one-port banks. Its
@@ -464,7 +465,7 @@ stalls only at stripe ends. With the budget off, ``skr_kp_queue`` applies
 the tile cap. With it on, ``skr_select`` sits in front of the queue, whose
 cap is off, and ``skr_select_ctrl`` gives it ``i_rows_done`` (the stored
 rows minus 8, or the whole stripe once its last row is stored, never past
-the oldest unresolved candidate) and one flush a stripe. The queue releases
+the oldest unresolved candidate) and one stripe end a stripe. The queue releases
 its head to the orientation unit once ``o_newest_row`` is at or above
 B + min(y + 34, H - 1). ``skr_row_retain`` gives the window's
 ``i_oldest_row`` from the oldest unfinished item (a job in the descriptor or
@@ -488,9 +489,8 @@ bank, detector, candidate queue, refiner, selector, keypoint queue, window
 memory, orientation unit, descriptor or header formatter, base writer,
 staging writer and ring writer are all idle, and the merge phase follows
 (see "Record merge"). After a stop the sequencer waits for the bus units
-alone, then holds the reset of the front and keypoint units for two clocks
-(one clock from a flop is already released when assertions sample
-``disable iff``), waits for every unit to be idle, and only then sends the
+alone, flushes the front and keypoint units for one clock (see "Stops and
+the flush"), waits for every unit to be idle, and only then sends the
 rewind pulse to the ring writer and the merge, so records that reach the
 staging writer during the stop are counted.
 
@@ -512,6 +512,72 @@ while it is high. The ends are ready one clock before it rises. We leave the
 pipeline without a reset. Cleared settings fail the width check whatever the
 ends hold, and any write flushes the pipeline, so ``settled`` can be high
 from the first clock after reset.
+
+Stops and the flush
+-------------------
+
+A stop can leave work anywhere from the filter bank to the record unit, and
+the front does not drain by itself, because the fetcher issues no read
+after the stop and the rest of a row never comes. We clear that work with a
+designed synchronous flush rather than a reset. Every unit of the front and
+keypoint path takes ``i_flush``: the filter bank, the detector with its
+candidate queue, and inside ``skr_kp_path`` the candidate stripe bases, the
+refiner, the selector and its control, the keypoint queue, the window
+memory, the orientation unit, the row retention, the descriptor or header
+formatter and the record-row FIFO. Their arithmetic pipelines, the
+reciprocals and ``skr_fifo`` take it as well. The fetcher empties itself
+once its reads are in. The writers, the record merge and the freeze register
+are not flushed, and the merge clears its own queues at the rewind.
+
+In the clock in which ``i_flush`` is high a unit sets every register that
+its reset clears back to the reset value:
+
+- the valid bit of every pipeline stage, the arithmetic pipelines included;
+- queue and FIFO pointers, occupancy counts, result slots and credits;
+- state machines, row and pair counters and the selector's row slots, with
+  the window memory's stored-row counter back at 0;
+- histogram and descriptor accumulators, freeze requests, and the trackers
+  that the assertions keep.
+
+Data registers and RAM contents stay as they are, and so do the pass
+settings that are copied every clock. The flush wins over the freeze and
+over any handshake of the same clock, so a payload taken by a flushed unit
+in that clock is lost. Counter events of that clock are still counted.
+
+The sequencer raises ``o_flush`` from a flop for exactly one clock (state
+``S_FLUSH``), once the fetcher, base writer, record merge and ring writer
+have been idle for four clocks in a row after the stop. Before it the
+following must hold:
+
+- no read is outstanding and the fetcher's buffer is empty, so no pixel
+  pair enters the filter bank after the flush;
+- every flushed unit sees the same clock, so no transfer between two of them
+  is left half done;
+- the base writer has no write left, since it is not flushed.
+
+After the flush the sequencer waits until every unit has been idle for four
+clocks, then rewinds the ring writer and ends the frame. The freeze falls
+two clocks after the flushed requests. A record that the staging writer
+takes in the flush clock is counted at the rewind like every other record
+that reaches it after the stop. The next frame then starts from the same
+unit state as after reset.
+
+Accepted keypoints that have not yet left the keypoint path are counted by
+``skr_kp_count`` in the top. The count rises with every accepted refiner
+result and falls with each first orientation job, tile-cap drop, budget
+drop and keypoint without a peak. In the flush clock the count, with the
+events of that clock, goes to ``CNT_DROP_KP_STOP`` and the count clears.
+The assertion ``a_keypoints_counted`` sums the counter events of each frame
+and checks at its end, for stopped and unstopped frames alike::
+
+    CNT_ACCEPTED = CNT_ORIENTED + CNT_DROP_TILE_CAP + CNT_DROP_BUDGET
+                 + CNT_DROP_NO_PEAK + CNT_DROP_KP_STOP
+
+Each unit testbench gives the flush in mid-traffic, checks that the unit
+is idle with empty queues in the next clock, and then checks the next
+traffic against its model. The candidate stripe bases, keypoint queue,
+selector control, row retention and header formatter have no testbench of
+their own, so only the top-level stop tests flush them.
 
 RAM wrappers
 ------------
