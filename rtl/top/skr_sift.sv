@@ -807,26 +807,25 @@ module skr_sift
       o_axi_awvalid |-> (32'(o_axi_awaddr[11:0]) + (32'(o_axi_awlen) + 1) * BEAT_BYTES <= AXI_BOUNDARY))
   else $error("skr_sift: write burst crosses 4 KB");
 
-  // Every accepted keypoint is counted once more, when it is oriented, dropped
-  // or left inside at a stop. The counters are read in the register file.
-  logic [NUM_COUNTERS-1:0][31:0] counters;
-  logic [            31:0]       accepted_total;
-  logic [            31:0]       left_total;
+  // Keypoint events of the frame. Every accepted keypoint leaves once, when it
+  // is oriented, dropped or left inside at a stop.
+  longint unsigned frame_accepted;
+  longint unsigned frame_left;
 
-  assign counters = u_regs.count;
-
-  always_comb begin
-    accepted_total = counters[counter_slot(REG_CNT_ACCEPTED)];
-    left_total = counters[counter_slot(REG_CNT_ORIENTED)];
-    left_total += counters[counter_slot(REG_CNT_DROP_TILE_CAP)];
-    left_total += counters[counter_slot(REG_CNT_DROP_BUDGET)];
-    left_total += counters[counter_slot(REG_CNT_DROP_NO_PEAK)];
-    left_total += counters[counter_slot(REG_CNT_DROP_KP_STOP)];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || frame_begin) begin
+      frame_accepted <= '0;
+      frame_left     <= '0;
+    end else begin
+      frame_accepted <= frame_accepted + 64'(accepted);
+      frame_left <= frame_left + 64'(oriented) + 64'(drop_tile_cap) + 64'(drop_budget) +
+          64'(drop_no_peak) + 64'(drop_kp_stop);
+    end
   end
 
   a_keypoints_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done |=> accepted_total == left_total)
-  else $error("skr_sift: %0d keypoints accepted, %0d left", accepted_total, left_total);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |-> frame_accepted == frame_left)
+  else $error("skr_sift: %0d keypoints accepted, %0d left", frame_accepted, frame_left);
 `endif
 
 endmodule
