@@ -193,6 +193,7 @@ module skr_ring_writer
   ) u_plan (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_push (take),
       .i_data (plan_in),
       .o_full (plan_full),

@@ -65,6 +65,7 @@ module skr_merge_read
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n && !i_start),
+      .i_flush(1'b0),
       .i_push (i_push),
       .i_data (i_push_index),
       .o_full (queue_full),
@@ -290,6 +291,7 @@ module skr_merge_read
   ) u_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n && !i_start),
+      .i_flush(1'b0),
       .i_push (rd_pending_r),
       .i_data (buf_rd_data),
       .o_full (out_full),
