@@ -556,11 +556,11 @@ following must hold:
 - the base writer has no write left, since it is not flushed.
 
 After the flush the sequencer waits until every unit has been idle for four
-clocks, then rewinds the ring writer and ends the frame. The freeze falls
-two clocks after the flushed requests. A record that the staging writer
-takes in the flush clock is counted at the rewind like every other record
-that reaches it after the stop. The next frame then starts from the same
-unit state as after reset.
+clocks, then rewinds the ring writer and the merge and ends the frame. The
+freeze falls two clocks after the flushed requests. A record that the
+staging writer takes in the flush clock is counted at the rewind like every
+other record that reaches it after the stop. The next frame then starts
+from the same unit state as after reset.
 
 Accepted keypoints that have not yet left the keypoint path are counted by
 ``skr_kp_count`` in the top. The count rises with every accepted refiner
