@@ -82,6 +82,7 @@ module skr_sift
   localparam int unsigned FREEZE_BASE = 3;
   localparam int unsigned FREEZE_WINDOW = 4;
   localparam int unsigned NUM_FREEZE = 5;
+  localparam int unsigned KP_COUNT_W = 12;  // accepted keypoints inside the keypoint path
 
   // Counter slots follow the register map.
   function automatic int unsigned counter_slot(input logic [APB_ADDR_W-1:0] addr);
@@ -178,8 +179,7 @@ module skr_sift
   logic        [23:0] base_pitch;
   logic               bus_idle;
   logic               front_idle;
-  logic               front_flush;
-  logic               front_rst_n;
+  logic               flush;
   logic               stop;
   logic               stop_rewind;
   logic               pair_taken;
@@ -229,7 +229,7 @@ module skr_sift
       .o_base_pitch       (base_pitch),
       .i_bus_idle         (bus_idle),
       .i_front_idle       (front_idle),
-      .o_front_flush      (front_flush),
+      .o_flush            (flush),
       .o_stop             (stop),
       .o_stop_rewind      (stop_rewind),
       .o_pass_start       (pass_start),
@@ -255,22 +255,6 @@ module skr_sift
       .i_req   (freeze_req),
       .o_freeze(freeze)
   );
-
-  // FRONT RESET
-  // A stopped frame can leave a part of a row or a keypoint anywhere from the
-  // filter bank to the record unit, so the sequencer resets them before the
-  // next frame.
-  // The reset is held for two clocks. A one-clock pulse from a flop ends in the
-  // time step of its only edge, so a pipeline check would start an attempt on
-  // that edge and then find the stage flushed.
-  logic flush_hold_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) flush_hold_r <= 1'b0;
-    else flush_hold_r <= front_flush;
-  end
-
-  assign front_rst_n = i_rst_n && !front_flush && !flush_hold_r;
 
   // FETCHER
   logic                      fetch_idle;
@@ -322,7 +306,8 @@ module skr_sift
 
   skr_filter_bank u_filter (
       .i_clk      (i_clk),
-      .i_rst_n    (front_rst_n),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (flush),
       .i_freeze   (freeze[FREEZE_FILTER]),
       .i_kernels  (kernels[bank]),
       .i_pix_valid(pix_valid),
@@ -341,7 +326,8 @@ module skr_sift
 
   skr_detect u_detect (
       .i_clk       (i_clk),
-      .i_rst_n     (front_rst_n),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (flush),
       .i_freeze    (freeze[FREEZE_DETECT]),
       .i_frame_w   (frame_w),
       .i_frame_h   (frame_h),
@@ -377,7 +363,8 @@ module skr_sift
       .BUDGET_EN(BUDGET_EN)
   ) u_kp_path (
       .i_clk           (i_clk),
-      .i_rst_n         (front_rst_n),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (flush),
       .i_frame_w       (frame_w),
       .i_frame_h       (frame_h),
       .i_contrast      (cfg.contrast),
@@ -677,6 +664,26 @@ module skr_sift
   assign bus_idle = fetch_idle && base_idle && ring_idle && merge_idle;
   assign front_idle = filter_idle && detect_idle && !cand_valid && kp_idle;
 
+  // KEYPOINTS LEFT AT A STOP
+  logic                  accepted;
+  logic [KP_COUNT_W-1:0] drop_kp_stop;
+
+  assign accepted = refined && refine_outcome == REFINE_ACCEPTED;
+
+  skr_kp_count #(
+      .COUNT_W(KP_COUNT_W)
+  ) u_kp_count (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (flush),
+      .i_accepted     (accepted),
+      .i_oriented     (oriented),
+      .i_drop_tile_cap(drop_tile_cap),
+      .i_drop_budget  (drop_budget),
+      .i_drop_no_peak (drop_no_peak),
+      .o_stop_drops   (drop_kp_stop)
+  );
+
   // COUNTER EVENTS
   // Records lost to a stop come from the merge (never picked) and from the ring
   // writer (slots never made visible), both in the clock after the rewind.
@@ -688,7 +695,7 @@ module skr_sift
   always_comb begin
     count_inc = '0;
     count_inc[counter_slot(REG_CNT_CANDIDATES)] = 32'(cand_pulse);
-    count_inc[counter_slot(REG_CNT_ACCEPTED)] = 32'(refined && refine_outcome == REFINE_ACCEPTED);
+    count_inc[counter_slot(REG_CNT_ACCEPTED)] = 32'(accepted);
     count_inc[counter_slot(REG_CNT_REJ_CONTRAST)] =
         32'(refined && refine_outcome == REFINE_CONTRAST);
     count_inc[counter_slot(REG_CNT_REJ_EDGE)] = 32'(refined && refine_outcome == REFINE_EDGE);
@@ -700,6 +707,7 @@ module skr_sift
     count_inc[counter_slot(REG_CNT_DROP_BUDGET)] = 32'(drop_budget);
     count_inc[counter_slot(REG_CNT_DROP_NO_PEAK)] = 32'(drop_no_peak);
     count_inc[counter_slot(REG_CNT_ORIENTED)] = 32'(oriented);
+    count_inc[counter_slot(REG_CNT_DROP_KP_STOP)] = 32'(drop_kp_stop);
     count_inc[counter_slot(REG_CNT_DROP_RING_FULL)] = 32'(drop_full);
     count_inc[counter_slot(REG_CNT_DROP_ERROR)] = drop_error;
     count_inc[counter_slot(REG_CNT_RECORD_JOBS)] = 32'(record_job);
@@ -798,6 +806,26 @@ module skr_sift
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axi_awvalid |-> (32'(o_axi_awaddr[11:0]) + (32'(o_axi_awlen) + 1) * BEAT_BYTES <= AXI_BOUNDARY))
   else $error("skr_sift: write burst crosses 4 KB");
+
+  // Keypoint events of the frame. Every accepted keypoint leaves once, when it
+  // is oriented, dropped or left inside at a stop.
+  longint unsigned frame_accepted;
+  longint unsigned frame_left;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || frame_begin) begin
+      frame_accepted <= '0;
+      frame_left     <= '0;
+    end else begin
+      frame_accepted <= frame_accepted + 64'(accepted);
+      frame_left <= frame_left + 64'(oriented) + 64'(drop_tile_cap) + 64'(drop_budget) +
+          64'(drop_no_peak) + 64'(drop_kp_stop);
+    end
+  end
+
+  a_keypoints_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |-> frame_accepted == frame_left)
+  else $error("skr_sift: %0d keypoints accepted, %0d left", frame_accepted, frame_left);
 `endif
 
 endmodule
