@@ -526,9 +526,9 @@ module tb_skr_orient;
 
   // Runs the queued keypoints until some events have left and reads are out, then flushes.
   task automatic cut(string name, int events);
-    int passed_before = passed;
+    int passed_before = tally.passed;
     last_progress = cycle;
-    while ((passed - passed_before < events || responses.size() == 0) && expected.size() != 0 &&
+    while ((tally.passed - passed_before < events || responses.size() == 0) && expected.size() != 0 &&
            tally.failed == 0) begin
       @(negedge clk);
       if (cycle - last_progress > WATCHDOG_CLOCKS) begin
