@@ -655,7 +655,7 @@ module tb_skr_desc;
     add_random_jobs(6);
     drive_jobs();
     wait_drained({scene, " after a flush"});
-    $display("tb_skr_desc: %0s flush among jobs in flight, %0d checked so far", scene, passed);
+    $display("tb_skr_desc: %0s flush among jobs in flight, %0d checked so far", scene, tally.passed);
   endtask
 
   // The record port held long enough to fill every store, so the reads must wait.

@@ -540,7 +540,7 @@ module tb_skr_orient;
     cut_request = 1;
     while (!cut_done) @(negedge clk);
     if (!cut_busy) fail($sformatf("%s: the unit was idle at the flush", name));
-    $display("tb_skr_orient: %s flushed after %0d events", name, passed - passed_before);
+    $display("tb_skr_orient: %s flushed after %0d events", name, tally.passed - passed_before);
   endtask
 
   // THROUGHPUT

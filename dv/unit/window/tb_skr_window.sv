@@ -675,7 +675,7 @@ module tb_skr_window;
     start_stripe(0);
     streaming = 1;
     last_progress = cycle;
-    while (streaming && failed == 0 && pairs_taken - pairs_before < cut_pairs) begin
+    while (streaming && tally.failed == 0 && pairs_taken - pairs_before < cut_pairs) begin
       @(negedge clk);
       if (cycle - last_progress > WATCHDOG_CLOCKS) begin
         fail($sformatf("%s: no progress for %0d clocks before the flush", name, WATCHDOG_CLOCKS));
@@ -684,7 +684,7 @@ module tb_skr_window;
     end
     cut_done = 0;
     cut_request = 1;
-    while (!cut_done && streaming && failed == 0) @(negedge clk);
+    while (!cut_done && streaming && tally.failed == 0) @(negedge clk);
     if (!cut_done) fail($sformatf("%s: the pass ended before the flush", name));
     repeat (4) @(negedge clk);
     $display("tb_skr_window: %s flushed after %0d pairs with %0d reads inside", name,
@@ -718,7 +718,7 @@ module tb_skr_window;
     if (tally.failed == 0) run_pass("blobs_208x120");
 
     // A flush in mid-stream, then the next passes from a window just flushed
-    if (failed == 0) cut_pass("blobs_208x120", 2000);
+    if (tally.failed == 0) cut_pass("blobs_208x120", 2000);
 
     // Octave 3 has stripes of 27 rows, so the last row of each is copied, and octave 2
     // has stripes of 54 rows. Both skip counter values at every stripe start.
