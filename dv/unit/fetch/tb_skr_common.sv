@@ -120,6 +120,15 @@ module tb_skr_common;
       .o_errors()
   );
 
+  tb_ram_sp_check #(
+      .DEPTH(16384),
+      .WIDTH(12)
+  ) u_sp_macro_rows (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_errors()
+  );
+
   tb_ram_1r1w_check #(
       .DEPTH(40),
       .WIDTH(16)
@@ -140,7 +149,7 @@ module tb_skr_common;
 
   always @(posedge clk) begin
     errors = u_fifo_flops.errors + u_fifo_ram.errors + u_fifo_ram_pow2.errors +
-        u_sp_flops.errors + u_sp_macro_deep.errors + u_sp_macro_wide.errors +
+        u_sp_flops.errors + u_sp_macro_deep.errors + u_sp_macro_wide.errors + u_sp_macro_rows.errors +
         u_1r1w_flops.errors + u_1r1w_macro.errors;
   end
 
