@@ -624,18 +624,34 @@ These are the macros of the build with the descriptor and the budget, as
      - fakeregfile_32x46
      - 4
      - 330
+   * - merge
+     - key store
+     - 16,384 x 12
+     - fakeram_512x8
+     - 64
+     - 11,008
+   * - merge
+     - copy buffer
+     - 72 x 128
+     - fakeregfile_128x64
+     - 2
+     - 550
    * - all
      -
      -
      -
-     - 198
-     - 184,002
+     - 264
+     - 195,560
 
 The snapshot tiling has 47 columns, but the last one holds only bits of the
 box's corner sample, which no stencil reads, so synthesis removes it. The
 window banks use 192 of the 256 bits of each word, which is why their
 tiling has a third more area than one of 64-bit macros in exchange for a
-third of the macros.
+third of the macros. The key store is narrow and deep. Its only tiling
+within the margin is 64 macros of 512 x 8, since eight fakeram7_2048x39
+take 38% more footprint. Three keys in a 36-bit word would fit in three
+fakeram7_2048x39, but a write of one key would then need a read-modify-write,
+because the one-port macros have no write mask.
 
 These arrays behind the wrappers and ``skr_fifo`` stay in flops. FIFOs
 under 1 kbit are left out.
@@ -661,6 +677,9 @@ under 1 kbit are left out.
    * - window
      - write queues
      - 16 x 3 x 203
+   * - merge
+     - output FIFO
+     - 20 x 128
 
 ``skr_fifo #(DEPTH, WIDTH)`` is a first-word-fall-through FIFO with
 ``i_push``, ``i_data``, ``o_full``, ``i_pop``, ``o_data``, ``o_empty`` and
