@@ -45,7 +45,7 @@ TOP_ARGS.frame_checker10_128x64 := +TEST=frame +SCENE=checker10_128x64 +FMT10=1 
 TOP_ARGS.frame_blobs_208x128 := +TEST=frame +SCENE=blobs_256x128 +CROP_W=208 +STRIPE=64
 TOP_ARGS.frame_border_256x64 := +TEST=frame +SCENE=border_256x64 +STRIPE=128 +TRAFFIC=harsh
 TOP_ARGS.frame_noise10_128x128 := +TEST=frame +SCENE=noise10_128x128 +FMT10=1 +STRIPE=512
-TOP_ARGS.frame_mixed_240x240 := +TEST=frame +SCENE=mixed_zoom125_240x240 +STRIPE=64 +RING=16 \
+TOP_ARGS.frame_mixed_240x240 := +TEST=frame +SCENE=mixed_zoom125_240x240 +STRIPE=64 +RING=24 \
   +HOST_DELAY=20 +HOST_BATCH=64
 TOP_ARGS.frame_adjacent_128x64_s64 := +TEST=frame +SCENE=adjacent_128x64 +STRIPE=64
 TOP_ARGS.frame_adjacent_128x64_s128 := +TEST=frame +SCENE=adjacent_128x64 +STRIPE=128 +TRAFFIC=harsh

@@ -202,7 +202,7 @@ task automatic test_merge_stop();
   string kind = "abort", response = "slverr", phase = "merge";
   string scene = "cloud_1024x256", settings = "low_contrast";
   int pass = 0, stripe = 256, ring = 0, count, earlier, pass_records, position, stage_index;
-  int error_bits, low_visible, high_visible, lost_bound;
+  int error_bits, low_visible, high_visible, lost_bound, first_index;
   bit no_host = $test$plusargs("NO_HOST");
   bit merge_stop;
   longint record_addr, limit;
@@ -258,6 +258,7 @@ task automatic test_merge_stop();
 
   apb_write(REG_INT_ENABLE, IRQ_DONE);
   start_frame();
+  first_index = host_read;
   host_on = !no_host;
 
   // The error goes on a record of the pass asked for, so pass 1 waits for
@@ -281,7 +282,7 @@ task automatic test_merge_stop();
       u_mem.read_error_resp = resp;
     end
     "ring_write": begin
-      record_addr = ring_base + longint'((host_read + earlier + position) % ring_size) * RECORD_BYTES;
+      record_addr = ring_base + longint'((first_index + earlier + position) % ring_size) * RECORD_BYTES;
       u_mem.write_error_low = record_addr;
       u_mem.write_error_high = record_addr + RECORD_BYTES;
       u_mem.write_error_resp = resp;
@@ -403,12 +404,16 @@ task automatic test_merge_stop();
       test_name, value[int'(REG_CNT_RECORDS)], value[int'(REG_CNT_RECORD_JOBS)],
       value[int'(REG_CNT_DROP_ERROR)], value[int'(REG_CNT_DROP_KP_STOP)]);
 
-  // a clean frame with the same ring
+  // A clean frame follows, in the same ring unless that is too small.
   u_mem.read_error_low   = 0;
   u_mem.read_error_high  = 0;
   u_mem.write_error_low  = 0;
   u_mem.write_error_high = 0;
   clear_interrupts();
+  if (ring_size <= count) begin
+    set_ring(RING_ADDR + 40'h10_0000, count + 1);
+    check_equal(skr_model_run(int'(DESC_EN), int'(BUDGET_EN)), 0, "model code in a larger ring");
+  end
   run_clean_frame("frame after the stop", count);
 endtask
 
@@ -467,7 +472,7 @@ task automatic test_stage_overlap();
   touching = RING_ADDR - longint'(STAGE_CAPACITY) * RECORD_BYTES;
   set_stage_checked(touching, 65535, 0, "a clamped capacity ending at the ring");
   run_clean_frame("staging ending at the ring", count);
-  set_stage_checked(ring_end, 16, 0, "staging from the end of the ring");
+  set_stage_checked(ring_end, 1024, 0, "staging from the end of the ring");
   run_clean_frame("staging from the end of the ring", count);
   set_stage_checked(base_end, 1024, 0, "staging from the end of the octave 1 base");
   run_clean_frame("staging from the end of the octave 1 base", count);

@@ -30,6 +30,15 @@ function automatic longint aw_edge_at(longint addr);
   return -1;
 endfunction
 
+// The first AW handshake in the ring, or -1.
+function automatic longint first_ring_aw();
+  foreach (aw_log[index])
+  if (aw_log[index].addr >= ring_base &&
+      aw_log[index].addr < ring_base + longint'(ring_size) * RECORD_BYTES)
+    return aw_log[index].addr;
+  return -1;
+endfunction
+
 // The first AR handshake at an address, or -1.
 function automatic longint ar_edge_at(longint addr);
   foreach (ar_log[index]) if (ar_log[index].addr == addr) return ar_log[index].at_edge;
@@ -169,9 +178,7 @@ task automatic test_ring_shrink();
 
   host_on = 1;
   wait_done("frame in the smaller ring");
-  check(aw_log.size() > 0, "records written to the smaller ring");
-  if (aw_log.size() > 0)
-    check_equal(aw_log[0].addr, small_base, "first record address in the smaller ring");
+  check_equal(first_ring_aw(), small_base, "first record address in the smaller ring");
   check_clean_end(small_count);
 endtask
 
@@ -253,9 +260,7 @@ task automatic test_abort_mid_record();
   start_frame();
   host_on = 1;
   wait_done("frame after the abort");
-  check(aw_log.size() > 0, "records written after the abort");
-  if (aw_log.size() > 0)
-    check_equal(aw_log[0].addr, RING_ADDR + 2 * RECORD_BYTES, "first record after the abort");
+  check_equal(first_ring_aw(), RING_ADDR + 2 * RECORD_BYTES, "first record after the abort");
   check_clean_end(count);
 endtask
 
