@@ -508,9 +508,11 @@ task automatic test_perf_merge();
         "%0d merged records, too few to measure", jobs - staged_out));
   check(cycles > 0, "CNT_MERGE_CYCLES counted the merge");
   per_record = jobs == staged_out ? 0.0 : real'(cycles) / real'(jobs - staged_out);
-  $display({"perf-merge: c_m = CNT_MERGE_CYCLES / (CNT_RECORD_JOBS - CNT_DROP_STAGE) = ",
-            "%0d / %0d = %.2f clocks per merged record at a mean read latency of %.1f clocks"},
-             cycles, jobs - staged_out, per_record, u_mem.mean_read_latency());
-  $display("perf-merge: %0d stripes of 256 over a 1024x256 pass, %0d staging reads", 4,
+  $display(
+      "perf-merge: %0s %0d / %0d = %.2f clocks per merged record at a mean read latency of %.1f clocks",
+      "c_m = CNT_MERGE_CYCLES / (CNT_RECORD_JOBS - CNT_DROP_STAGE) =", cycles, jobs - staged_out,
+      per_record, u_mem.mean_read_latency());
+  $display("perf-merge: %0d stripes of %0d over a %0dx%0d pass, %0d staging reads",
+           (frame_w + frame_stripe - 1) / frame_stripe, frame_stripe, frame_w, frame_h,
            u_check.stage_reads);
 endtask
