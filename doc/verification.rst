@@ -284,10 +284,10 @@ Cover points
 - The fetcher underrunning (a bubble in the stream) and the freeze held for
   several clocks.
 - ``DRAIN_WAIT`` set, a held start, a start overrun.
-- A pass that overflows staging (``cover_stage_overflow``).
-- A ring-full drop during a merge (``cover_ring_full_in_merge``).
+- A pass that overflows staging (``c_stage_overflow``).
+- A ring-full drop during a merge (``c_ring_full_in_merge``).
 - A stop in the staging phase and a stop in the merge phase
-  (``cover_stop_in_staging``, ``cover_stop_in_merge``).
+  (``c_stop_in_staging``, ``c_stop_in_merge``).
 
 Coverage
 --------

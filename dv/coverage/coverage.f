@@ -3,3 +3,4 @@ skr_cover_ring.sv
 skr_cover_detect.sv
 skr_cover_fetch.sv
 skr_cover_freeze.sv
+skr_cover_merge.sv

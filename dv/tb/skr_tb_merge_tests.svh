@@ -1,6 +1,6 @@
 // COVER POINTS OF THE MERGE
 // Each is set by a test once it has seen the event at the ports or in a
-// register read. The cover properties are in the testbench module.
+// register read. The cover properties are bound to the testbench.
 bit cover_stage_overflow = 0;
 bit cover_ring_full_in_merge = 0;
 bit cover_stop_in_staging = 0;

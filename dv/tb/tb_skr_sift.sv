@@ -177,10 +177,4 @@ module tb_skr_sift;
 
   `include "skr_tb_tests.svh"
 
-  // COVER POINTS
-  cover property (@(posedge clk) cover_stage_overflow);
-  cover property (@(posedge clk) cover_ring_full_in_merge);
-  cover property (@(posedge clk) cover_stop_in_staging);
-  cover property (@(posedge clk) cover_stop_in_merge);
-
 endmodule
