@@ -553,8 +553,11 @@ phases.
 - The merge phase begins when the last stripe has ended and every write of
   the staging phase has received its response. It copies the staged
   records to the ring in the order given under "Record order", and
-  ``STATUS.MERGE`` is set while it runs. A pass whose records exceeded the
-  staging capacity has an empty merge phase.
+  ``STATUS.MERGE`` is set while it runs. It ends once every staged record
+  of the pass has been picked and every write has received its response,
+  and ``CNT_MERGE_CYCLES`` counts its clocks. A pass whose records exceeded
+  the staging capacity has an empty merge phase. The order of a ring
+  write's address and the staging read of the same record is free.
 
 Pass o + 1 begins only after the merge of pass o has ended and every write
 of pass o has received its response. The frame ends when the last pass has
@@ -590,9 +593,9 @@ exactly once:
   are not counted again;
 - accepted keypoints still inside the engine (keypoint queue, selector,
   orientation unit) that have not yet given their first orientation job are
-  added to ``CNT_DROP_KP_STOP``. Orientation jobs of a keypoint after its
-  first that have not become records are not counted, since the keypoint is
-  already counted in ``CNT_ORIENTED``.
+  added to ``CNT_DROP_KP_STOP`` before ``DONE`` is raised. Orientation jobs
+  of a keypoint after its first that have not become records are not
+  counted, since the keypoint is already counted in ``CNT_ORIENTED``.
 
 The candidate identity above need not hold for a stopped frame, and the
 other two hold for every frame.
