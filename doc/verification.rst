@@ -260,7 +260,8 @@ orientation peak is a keypoint of its own, so the cost is taken per record.
 On a pass where the keypoint queue never runs dry, these clocks are the
 time the keypoint path needs, and the front streams alongside as far as the
 queue lets it. ``perf-kp`` therefore fails unless the keypoint path is busy
-in at least 90% of the frame's clocks. On a sparse pass the same ratio
+in at least 90% of the frame's clocks before its merge phase, in which it
+has no work. On a sparse pass the same ratio
 counts each keypoint's whole latency and overstates the cost, which is why
 the budget-bound figure is an upper bound. The dense scene gives about 1.6
 records a keypoint, and the peaks of one keypoint share its orientation

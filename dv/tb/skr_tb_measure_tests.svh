@@ -7,7 +7,7 @@ localparam real KP_CLOCKS_TARGET = 160.0;
 task automatic test_perf_kp();
   string scene = "dense_1024x256", settings = "one_octave", label = "perf-kp";
   int stripe = 512, octaves = 1, count;
-  logic [31:0] kp_cycles, jobs, records, oriented, no_peak, cycles, front_cycles;
+  logic [31:0] kp_cycles, jobs, records, oriented, no_peak, cycles, front_cycles, merge_cycles;
   real per_job, per_record, per_keypoint;
   bit budget_bound;
 
@@ -33,6 +33,7 @@ task automatic test_perf_kp();
   reg_read(REG_CNT_DROP_NO_PEAK, no_peak);
   reg_read(REG_CNT_CYCLES, cycles);
   reg_read(REG_CNT_FRONT_CYCLES, front_cycles);
+  reg_read(REG_CNT_MERGE_CYCLES, merge_cycles);
   check(jobs > 0 && kp_cycles > 0, $sformatf(
         "no keypoint work to measure: CNT_RECORD_JOBS %0d, CNT_KP_CYCLES %0d", jobs, kp_cycles));
   if (jobs == 0 || kp_cycles == 0) finish_run();
@@ -43,8 +44,8 @@ task automatic test_perf_kp();
   $display(
       "%0s: %0s %0dx%0d, stripe %0d, %0d octave(s), %0d keypoints oriented, %0d without a peak",
       label, scene, frame_w, frame_h, stripe, frame_octaves, oriented, no_peak);
-  $display("%0s: keypoint path busy %0d clocks, front %0d clocks, frame %0d clocks", label,
-           kp_cycles, front_cycles, cycles);
+  $display("%0s: keypoint path busy %0d clocks, front %0d clocks, frame %0d clocks, merge %0d clocks",
+           label, kp_cycles, front_cycles, cycles, merge_cycles);
   $display(
       "%0s: c_kp = CNT_KP_CYCLES / CNT_RECORD_JOBS = %0d / %0d = %.1f clocks per record (target at most %.0f)",
       label, kp_cycles, jobs, per_job, KP_CLOCKS_TARGET);
@@ -62,11 +63,12 @@ task automatic test_perf_kp();
           ),
           oriented
           ));
+  // The keypoint path has no work in the merge phase, which follows the pass.
   else
-    check(10 * longint'(kp_cycles) >= 9 * longint'(cycles), $sformatf(
-          "keypoint-bound: the keypoint path is busy %0d of %0d clocks, under 90 percent",
+    check(10 * longint'(kp_cycles) >= 9 * (longint'(cycles) - longint'(merge_cycles)), $sformatf(
+          "keypoint-bound: the keypoint path is busy %0d of the %0d clocks before the merge, under 90 percent",
           kp_cycles,
-          cycles
+          cycles - merge_cycles
           ));
   check(per_job <= KP_CLOCKS_TARGET, $sformatf(
         "%.1f clocks per record above the target of %.0f", per_job, KP_CLOCKS_TARGET));
