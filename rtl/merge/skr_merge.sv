@@ -73,7 +73,7 @@ module skr_merge
 
   // STAGING WRITER
   logic         stage;
-  stage_index_t stage_index;
+  key_pos_t     stage_pos;
   dim_t         stage_row;
   logic         segment_open;
   stage_count_t count;
@@ -96,7 +96,7 @@ module skr_merge
       .i_rec_row      (i_rec_row),
       .i_rec_first_row(i_rec_first_row),
       .o_stage        (stage),
-      .o_stage_index  (stage_index),
+      .o_stage_pos    (stage_pos),
       .o_stage_row    (stage_row),
       .o_segment_open (segment_open),
       .o_count        (count),
@@ -131,8 +131,9 @@ module skr_merge
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_pass_start  (i_pass_start),
+      .i_merge_start (i_merge_start),
       .i_stage       (stage),
-      .i_stage_index (stage_index),
+      .i_stage_pos   (stage_pos),
       .i_stage_row   (stage_row),
       .i_segment_open(segment_open),
       .i_pick        (pick),

@@ -21,6 +21,40 @@ package skr_merge_pkg;
     dim_t row;
   } merge_key_t;
 
+  // KEY STORE
+  // Three rows share each word of the one-port store. Staging fills the words in
+  // index order, so record i sits in word i / 3 at lane i mod 3, and both are kept
+  // as counters instead of being divided out.
+  localparam int unsigned KEY_LANES = 3;
+  localparam int unsigned KEY_WORDS = (STAGE_MAX_RECORDS + KEY_LANES - 1) / KEY_LANES;  // 5462
+  localparam int unsigned KEY_WORD_W = $clog2(KEY_WORDS);
+  localparam int unsigned KEY_LANE_W = $clog2(KEY_LANES);
+  localparam int unsigned KEY_DATA_W = KEY_LANES * DIM_W;
+
+  typedef logic [KEY_WORD_W-1:0] key_word_t;
+  typedef logic [KEY_LANE_W-1:0] key_lane_t;
+  typedef logic [KEY_LANES-1:0][DIM_W-1:0] key_data_t;
+  typedef struct packed {
+    key_word_t word;
+    key_lane_t lane;
+  } key_pos_t;
+
+  function automatic key_pos_t key_next(input key_pos_t pos);
+    key_pos_t next;
+    if (pos.lane == key_lane_t'(KEY_LANES - 1)) begin
+      next.word = pos.word + 1'b1;
+      next.lane = '0;
+    end else begin
+      next.word = pos.word;
+      next.lane = pos.lane + 1'b1;
+    end
+    return next;
+  endfunction
+
+  function automatic stage_index_t key_index(input key_pos_t pos);
+    return stage_index_t'(KEY_LANES) * stage_index_t'(pos.word) + stage_index_t'(pos.lane);
+  endfunction
+
   // COPY BUFFER
   localparam int unsigned COPY_SLOTS = 8;
   localparam int unsigned READ_QUEUE_DEPTH = 8;

@@ -23,7 +23,7 @@ module skr_stage_write
     input  logic         [ROW_COUNT_W-1:0] i_rec_first_row,
     // key store and segment table
     output logic                           o_stage,
-    output stage_index_t                   o_stage_index,
+    output key_pos_t                       o_stage_pos,
     output dim_t                           o_stage_row,
     output logic                           o_segment_open,
     // pass totals and counter events
@@ -114,6 +114,14 @@ module skr_stage_write
   assign o_stage_full = stage_full_r;
   assign o_drop_stage = drop_stage_r;
 
+  // KEY POSITION
+  key_pos_t pos_r;  // word and lane of the next staged record
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_pass_start) pos_r <= '0;
+    else if (stage) pos_r <= key_next(pos_r);
+  end
+
   // SEGMENTS
   // A record opens a segment when its stripe's first stored row changes, and also
   // when its row falls below the last one, in case the row count wrapped round to
@@ -135,7 +143,7 @@ module skr_stage_write
   end
 
   assign o_stage = stage;
-  assign o_stage_index = count_r[STAGE_INDEX_W-1:0];
+  assign o_stage_pos = pos_r;
   assign o_stage_row = i_rec_row;
   assign o_segment_open = first_r || (i_rec_first_row != last_first_row_r) ||
       (i_rec_row < last_row_r);
@@ -293,6 +301,15 @@ module skr_stage_write
   a_count_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && !overflow_r |-> count_r != '1)
   else $error("skr_stage_write: record count of the pass wrapped");
+
+  stage_index_t pos_index;
+
+  assign pos_index = key_index(pos_r);
+
+  a_key_pos :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage |-> pos_index == count_r[STAGE_INDEX_W-1:0])
+  else $error("skr_stage_write: key position apart from the record index");
 
   a_capacity :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

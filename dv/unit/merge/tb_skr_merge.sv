@@ -673,7 +673,8 @@ module tb_skr_merge #(
         fail($sformatf("read burst %h len %0d", araddr, arlen));
       if (slot_req && stop) fail("slot asked for during the stop");
       if (slot_req && slot_grant)
-        slot_indices.push_back(int'(u_merge.u_heads.head_index_r[u_merge.pick_segment]));
+        slot_indices.push_back(int'(skr_merge_pkg::key_index(
+                               u_merge.u_heads.head_pos_r[u_merge.pick_segment])));
       ar_shown_r <= arvalid && !arready;
       stage_aw_shown_r <= stage_aw_valid && !stage_aw_ready;
       ring_aw_shown_r <= ring_aw_valid && !ring_aw_ready;
