@@ -63,7 +63,8 @@ module tb_skr_common;
     check_shape("snapshots", 32, 2125, 1'b1, skr_ram_pkg::FAKEREGFILE_32X46, 47);
     check_shape("refine results", 64, 216, 1'b1, skr_ram_pkg::FAKEREGFILE_64X64, 4);
     check_shape("keypoint queue", 512, 227, 1'b1, skr_ram_pkg::FAKEREGFILE_128X64, 16);
-    check_shape("merge keys", 16384, 12, 1'b0, skr_ram_pkg::FAKERAM_512X8, 64);
+    check_shape("merge keys", 5462, 36, 1'b0, skr_ram_pkg::FAKERAM7_2048X39, 3);
+    check_shape("merge keys one a word", 16384, 12, 1'b0, skr_ram_pkg::FAKERAM_512X8, 64);
     check_shape("merge copy", 72, 128, 1'b1, skr_ram_pkg::FAKEREGFILE_128X64, 2);
     check_shape("merge copy one-port", 72, 128, 1'b0, skr_ram_pkg::FAKERAM7_128X64, 2);
   end
