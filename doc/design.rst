@@ -222,16 +222,26 @@ Staging phase
 ``skr_stage_write`` numbers the records of a pass from 0 as it takes them.
 Record i goes to ``STAGE_BASE`` + R i in one burst, or in two where it
 crosses 4 KB. The writer holds one record at a time, which is plenty, since
-a record takes about a hundred clocks of keypoint work. Its row goes into
-the key store at address i in the same clock.
+a record takes about a hundred clocks of keypoint work.
+
+The key store holds the row of every staged record, three rows to a 36-bit
+word, so record i sits in word i / 3 at lane i mod 3. The writer counts the
+word and lane of the next record alongside its index, and the segment table
+keeps positions in the same form, so no index is ever divided by three. The
+one-port macros have no write mask, so a word is only written whole. The
+first two rows of a word wait in a fill register, and the third row writes
+all three in the clock it is staged. The merge start writes the last word
+if it is partly filled. No record is staged after that clock, and the tree
+is flushed by the start, so no pick reads the store in it.
 
 A record opens a new segment when the first stored row of its stripe
 changes. It also opens one when its row is below the previous record's,
 because the stored-row count wraps at 2^16 and two stripes could then share
 a first row. Two stripes that end up in one segment still merge correctly,
-since that segment's rows do not fall. A segment records its first index,
-its last index and the row of its head. A stripe without records has no
-segment, and a pass has at most 60 stripes against 64 entries.
+since that segment's rows do not fall. A segment records the key positions
+of its head and of its last record, and the row of its head. A stripe
+without records has no segment, and a pass has at most 60 stripes against
+64 entries.
 
 The writer compares each record with the capacity min(``STAGE_SIZE``,
 16384). The record that goes past it marks the pass as overflowed, sends
@@ -248,7 +258,7 @@ segment} over 64 leaves, two comparator levels a clock, so the winner is
 registered after three clocks. An empty head loses to every full one and its
 row is never compared. Between equal rows the left leaf wins, which is the
 lower segment and so the earlier stripe. Records within a segment keep their
-order because a segment is walked from its first index up.
+order because a segment is walked from its first record up.
 
 A pick happens when the winner was found on heads that hold every earlier
 pick, the read queue has room and no stop is raised. The loop takes six
@@ -262,11 +272,13 @@ clocks from one pick to the next.
    * - 0
      - pick, ring slot asked for, tree tokens cleared
    * - 1
-     - the segment's head and last index are read from the table
+     - the segment's head and last position are read from the table
    * - 2
-     - the head index moves on and the key store reads the next row
+     - the head moves to the next lane, or to lane 0 of the next word, and
+       the key store reads the word that holds it
    * - 3
-     - the head row and its valid bit are written back
+     - the row is taken from its lane, and it and the valid bit are written
+       back
    * - 4 to 6
      - the three tree stages see the new heads, and the next pick is in
        clock 6
@@ -280,9 +292,10 @@ the segment on without a staging read.
 Staging reads and the copy buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Picks with a slot queue their staging index (eight entries). ``skr_merge_read``
-takes the head of the queue when one of the eight copy-buffer slots is free,
-forms its address in three clocks and reads it as one burst or two, with at
+Picks with a slot queue their staging index (eight entries), which is three
+times the head's word plus its lane. ``skr_merge_read`` takes the head of
+the queue when one of the eight copy-buffer slots is free, forms its
+address in three clocks and reads it as one burst or two, with at
 most eight bursts in flight. A record whose first burst has not gone out
 when the stop arrives is never read, while the second burst of a split
 record goes out whatever the stop.
@@ -692,10 +705,10 @@ These are the macros of the build with the descriptor and the budget, as
      - 330
    * - merge
      - key store
-     - 16,384 x 12
-     - fakeram_512x8
-     - 64
-     - 11,008
+     - 5,462 x 36
+     - fakeram7_2048x39
+     - 3
+     - 10,062
    * - merge
      - copy buffer
      - 72 x 128
@@ -706,18 +719,18 @@ These are the macros of the build with the descriptor and the budget, as
      -
      -
      -
-     - 264
-     - 195,560
+     - 203
+     - 194,614
 
 The snapshot tiling has 47 columns, but the last one holds only bits of the
 box's corner sample, which no stencil reads, so synthesis removes it. The
 window banks use 192 of the 256 bits of each word, which is why their
 tiling has a third more area than one of 64-bit macros in exchange for a
-third of the macros. The key store is narrow and deep. Its only tiling
-within the margin is 64 macros of 512 x 8, since eight fakeram7_2048x39
-take 38% more footprint. Three keys in a 36-bit word would fit in three
-fakeram7_2048x39, but a write of one key would then need a read-modify-write,
-because the one-port macros have no write mask.
+third of the macros. The key store packs three 12-bit rows into each
+36-bit word. With one row a word its only tiling within the margin would be
+64 macros of 512 x 8, while the packed store takes three fakeram7_2048x39.
+The staging writer fills the words in order and writes each one whole (see
+"Record merge"), so the missing write mask costs no read-modify-write.
 
 These arrays behind the wrappers and ``skr_fifo`` stay in flops. FIFOs
 under 1 kbit are left out.
