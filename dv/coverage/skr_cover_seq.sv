@@ -39,6 +39,23 @@ module skr_cover_seq
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_refuse && i_cfg_code == CFG_KERNEL0);
   c_refuse_kernel1 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_refuse && i_cfg_code == CFG_KERNEL1);
+  c_refuse_stage :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_refuse && i_cfg_code == CFG_STAGE);
+  c_refuse_stage_ring :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_refuse && i_cfg_code == CFG_STAGE_RING);
+  c_refuse_stage_base :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_refuse && i_cfg_code == CFG_STAGE_BASE);
+  c_refuse_stage_input :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_refuse && i_cfg_code == CFG_STAGE_INPUT);
+
+  // A code added to cfg_code_e after CFG_STAGE_INPUT leaves this point unhit,
+  // so the coverage target names the list above as incomplete.
+  cfg_code_e last_code;
+
+  initial last_code = last_code.last();
+
+  c_every_code_listed :
+  cover property (@(posedge i_clk) last_code == CFG_STAGE_INPUT);
 
   // STARTS
   c_drain_wait :
