@@ -8,7 +8,7 @@ from collections import defaultdict
 LINE_TYPES = {"line", "branch"}
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 COVER_TYPES = {"user", "covergroup"}
-COVER_FOLDERS = ("rtl/", "dv/coverage/")
+COVER_FOLDERS = ("rtl/", "dv/coverage/", "dv/tb/")
 EXCLUSION_COLUMNS = ["pattern", "lines", "kind", "reason"]
 
 
