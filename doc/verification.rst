@@ -305,11 +305,14 @@ counts as reached when any instance reached it in any run.
 - The cover points above are ``cover property`` statements. Those of the
   merge sit in the testbench module, and the rest in ``dv/coverage``, bound
   into the sequencer, the ring writer, the capture control, the fetcher and
-  the freeze of the top-level Verilator builds. A bubble is a clock without
+  the freeze in the top-level Verilator builds and in the unit builds that
+  hold these modules. A bubble is a clock without
   a pair after a pair that did not end its stripe, while neither freeze nor
   stop holds the stream, and the freeze counts as held from its fourth clock
-  in a row. One more point (``c_every_code_listed``) stays unhit while a
-  configuration check code has no cover point of its own.
+  in a row. Code 10 has no point, because the index rules keep both
+  indices below the ring size and no start from the ports can fail that
+  check. One more point (``c_every_code_listed``) stays unhit while a
+  configuration check code after the last listed one has no point.
 - An exclusion is a row of ``dv/coverage/exclusions.tsv`` with a file
   pattern, a line range, the kind (``line``, ``branch`` or ``all``) and its
   reason. A row that matches no point fails the target, so it must leave

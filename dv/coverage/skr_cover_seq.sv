@@ -15,6 +15,8 @@ module skr_cover_seq
 );
 
   // CONFIGURATION CHECK CODES
+  // CFG_RING_INDEX gets no point, because the index rules keep both indices
+  // below the ring size, so no start from the ports can fail that check.
   c_refuse_frame_w :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_refuse && i_cfg_code == CFG_FRAME_W);
   c_refuse_frame_h :
@@ -33,8 +35,6 @@ module skr_cover_seq
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_refuse && i_cfg_code == CFG_RING_ALIGN);
   c_refuse_ring_size :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_refuse && i_cfg_code == CFG_RING_SIZE);
-  c_refuse_ring_index :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_refuse && i_cfg_code == CFG_RING_INDEX);
   c_refuse_kernel0 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_refuse && i_cfg_code == CFG_KERNEL0);
   c_refuse_kernel1 :

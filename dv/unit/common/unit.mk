@@ -9,6 +9,8 @@ endif
 UNIT_BUILD := $(abspath $(or $(BUILD),build))
 UNIT_COMMON_DIR := dv/unit/common
 UNIT_PKG := $(UNIT_COMMON_DIR)/skr_unit_pkg.sv
+# Cover points of the test plan, bound into the unit's modules in its Verilator build
+UNIT_COVER_DIR := dv/coverage
 
 # VERILATOR
 # Unit runs take seconds and their C++ takes minutes, so the hot code is built

@@ -9,7 +9,7 @@ DETECT_CASES ?= 1 2 3
 DETECT_SEED ?= 1
 DETECT_PY ?= python3
 DETECT_LIST := $(DETECT_UNIT_DIR)/tb_detect.f
-DETECT_DEPS := $(DETECT_LIST) $(DETECT_UNIT_DIR)/tb_detect.sv rtl/pkg/skr_pkg.sv \
+DETECT_DEPS := $(DETECT_LIST) $(DETECT_UNIT_DIR)/tb_detect.sv rtl/pkg/skr_pkg.sv $(UNIT_COVER_DIR)/skr_cover_detect.sv \
 	$(wildcard rtl/detect/*.sv rtl/common/*.sv)
 DETECT_CASE_FILES := $(foreach case,$(DETECT_CASES),$(DETECT_BUILD)/case$(case)/passes.txt)
 
@@ -37,6 +37,7 @@ $(DETECT_BUILD)/verilator/tb_detect: $(DETECT_DEPS)
 	@mkdir -p $(DETECT_BUILD)/verilator
 	$(UNIT_VERILATOR) $(UNIT_VERILATOR_FLAGS) \
 	  --top-module tb_detect --Mdir $(DETECT_BUILD)/verilator -o tb_detect -F $(DETECT_LIST) \
+	  $(UNIT_COVER_DIR)/skr_cover_detect.sv \
 	  > $(DETECT_BUILD)/verilator_build.log 2>&1 || (tail -20 $(DETECT_BUILD)/verilator_build.log; exit 1)
 
 test-detect-verilator: $(DETECT_BUILD)/verilator/tb_detect $(DETECT_CASE_FILES)

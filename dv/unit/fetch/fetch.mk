@@ -42,6 +42,7 @@ $(addprefix test-fetch-verilator-,$(FETCH_TESTS)): test-fetch-verilator-%:
 	$(UNIT_VERILATOR) $(UNIT_VERILATOR_FLAGS) $(FETCH_VERILATOR_FLAGS) \
 		--top-module $(call fetch_tb,$*) $(FETCH_PARAMS.$*) --Mdir $(FETCH_BUILD_DIR)/verilator/$* \
 		$(FETCH_PKG) $(foreach list,$(FETCH_LISTS),-F $(list)) $(UNIT_PKG) $(FETCH_UNIT_DIR)/$(call fetch_tb,$*).sv \
+		$(UNIT_COVER_DIR)/skr_cover_fetch.sv $(UNIT_COVER_DIR)/skr_cover_ring.sv \
 		> $(FETCH_BUILD_DIR)/$*.verilator_build.log 2>&1 || (tail -20 $(FETCH_BUILD_DIR)/$*.verilator_build.log; exit 1)
 	rm -f $(UNIT_COVERAGE_DIR)/fetch_$*.dat
 	$(FETCH_BUILD_DIR)/verilator/$*/V$(call fetch_tb,$*) +verilator+seed+$(FETCH_SEED) +seed=$(FETCH_SEED) \

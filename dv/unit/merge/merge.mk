@@ -64,11 +64,11 @@ perf-merge-unit: merge-force
 	@$(call merge_check,$(MERGE_BUILD_DIR)/sim/perf.log,perf-merge-unit)
 
 # VERILATOR
-$(MERGE_VERILATOR_DIR)/obj/Vtb_skr_merge: $(MERGE_RTL) $(MERGE_TB)
+$(MERGE_VERILATOR_DIR)/obj/Vtb_skr_merge: $(MERGE_RTL) $(MERGE_TB) $(UNIT_COVER_DIR)/skr_cover_ring.sv
 	@mkdir -p $(@D)
 	@echo "building the Verilator model of tb_skr_merge"
 	@$(UNIT_VERILATOR) $(UNIT_VERILATOR_FLAGS) \
-	  --top-module tb_skr_merge --Mdir $(@D) -o Vtb_skr_merge -F $(MERGE_LIST) \
+	  --top-module tb_skr_merge --Mdir $(@D) -o Vtb_skr_merge -F $(MERGE_LIST) $(UNIT_COVER_DIR)/skr_cover_ring.sv \
 	  > $(MERGE_VERILATOR_DIR)/build.log 2>&1 || { tail -30 $(MERGE_VERILATOR_DIR)/build.log; exit 1; }
 
 test-merge-verilator: $(MERGE_VERILATOR_DIR)/obj/Vtb_skr_merge

@@ -66,11 +66,12 @@ $(CHECK_BUILD_DIR)/sim/%.pass: seq-force
 	@touch $@
 
 # VERILATOR
-$(SEQ_VERILATOR_DIR)/obj/Vtb_skr_seq: $(SEQ_RTL) $(SEQ_UNIT_DIR)/tb_skr_seq.sv $(SEQ_LIST)
+$(SEQ_VERILATOR_DIR)/obj/Vtb_skr_seq: $(SEQ_RTL) $(SEQ_UNIT_DIR)/tb_skr_seq.sv $(SEQ_LIST) \
+    $(UNIT_COVER_DIR)/skr_cover_seq.sv
 	@mkdir -p $(@D)
 	@echo "building the Verilator model of tb_skr_seq"
 	@$(UNIT_VERILATOR) $(UNIT_VERILATOR_FLAGS) \
-	  --top-module tb_skr_seq --Mdir $(@D) -o Vtb_skr_seq -F $(SEQ_LIST) \
+	  --top-module tb_skr_seq --Mdir $(@D) -o Vtb_skr_seq -F $(SEQ_LIST) $(UNIT_COVER_DIR)/skr_cover_seq.sv \
 	  > $(SEQ_VERILATOR_DIR)/build.log 2>&1 || { tail -30 $(SEQ_VERILATOR_DIR)/build.log; exit 1; }
 
 $(SEQ_VERILATOR_DIR)/check/Vtb_skr_cfg_check: $(CHECK_RTL) $(SEQ_UNIT_DIR)/tb_skr_cfg_check.sv $(CHECK_LIST)

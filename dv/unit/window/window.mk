@@ -47,12 +47,13 @@ $(WINDOW_BUILD_DIR)/sim/%.pass: $(MODEL_LIB) window-force
 	@touch $@
 
 # VERILATOR
-$(WINDOW_VERILATOR_DIR)/obj/Vtb_skr_window: $(MODEL_ARCHIVE) $(WINDOW_RTL) $(UNIT_PKG) \
+$(WINDOW_VERILATOR_DIR)/obj/Vtb_skr_window: $(MODEL_ARCHIVE) $(WINDOW_RTL) $(UNIT_PKG) $(UNIT_COVER_DIR)/skr_cover_freeze.sv \
     $(WINDOW_UNIT_DIR)/tb_skr_window.sv $(WINDOW_LIST)
 	@mkdir -p $(@D)
 	@echo "building the Verilator model of tb_skr_window"
 	@$(UNIT_VERILATOR) $(UNIT_VERILATOR_FLAGS) \
 	  --top-module tb_skr_window --Mdir $(@D) -o Vtb_skr_window -F $(WINDOW_LIST) \
+	  $(UNIT_COVER_DIR)/skr_cover_freeze.sv \
 	  $(MODEL_ARCHIVE) > $(WINDOW_VERILATOR_DIR)/build.log 2>&1 \
 	  || { tail -30 $(WINDOW_VERILATOR_DIR)/build.log; exit 1; }
 
