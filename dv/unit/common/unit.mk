@@ -20,7 +20,7 @@ UNIT_VERILATOR_JOBS ?= 2
 UNIT_VERILATOR_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 UNIT_VERILATOR_FLAGS = --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint \
   -Wno-style -j $(UNIT_VERILATOR_JOBS) -MAKEFLAGS "$(UNIT_VERILATOR_OPT) $(UNIT_OBJCACHE)"
-UNIT_OBJCACHE = $(if $(shell command -v ccache 2>/dev/null),OBJCACHE=ccache)
+UNIT_OBJCACHE := $(if $(shell command -v ccache 2>/dev/null),OBJCACHE=ccache)
 export CCACHE_DIR ?= $(UNIT_BUILD)/ccache
 
 # Each Verilator run writes its coverage here, named after the unit and test.
