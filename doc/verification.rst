@@ -277,7 +277,8 @@ scores the model's records.
 Cover points
 ------------
 
-- Every configuration check code refuses a start.
+- Every configuration check code except 10 refuses a start (code 10 is a
+  guard that no start from the ports can fail).
 - A record split at a 4 KB boundary, and the ring wrapping.
 - A clock with two or more candidates, and the candidate queue raising the
   freeze.
