@@ -5,7 +5,7 @@ BUILD ?= $(ROOT)/build
 export ROOT BUILD
 
 .DEFAULT_GOAL := help
-.PHONY: help lint test elab perf synth synth-unit mutants coverage scenes check-scales accuracy clean
+.PHONY: help lint test elab perf synth synth-unit mutants coverage scenes check-scales accuracy formal clean
 
 help:
 	@echo "make lint elab test   checks run on every change"
@@ -14,6 +14,7 @@ help:
 	@echo "make synth-unit       synthesis and timing of the filter bank and detector"
 	@echo "make mutants          one-line RTL faults against their tests"
 	@echo "make check-scales     model scale images against SciPy"
+	@echo "make formal           unit proofs, one line each with its result and depth"
 
 include tools/sim.mk
 include tools/flow.mk
@@ -34,6 +35,7 @@ include dv/unit/select/select.mk
 include dv/unit/merge/merge.mk
 include dv/dv.mk
 include dv/coverage/coverage.mk
+include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
 # TESTS

@@ -1,0 +1,37 @@
+# FORMAL PROOFS
+FORMAL_DIR := $(ROOT)/dv/formal
+FORMAL_BUILD ?= $(BUILD)/formal
+FORMAL_SBY ?= sby
+FORMAL_TIMEOUT ?= 1200
+
+# Each .sby file here lists its tasks. A proof is named by file and task, and cover
+# tasks show that what the properties check is reachable.
+FORMAL_FILES := fifo
+FORMAL_TASKS.fifo := flop3 flop4 ram4 ram5 flop4_cover ram4_cover
+$(foreach file,$(FORMAL_FILES),$(foreach task,$(FORMAL_TASKS.$(file)), \
+  $(eval FORMAL_SOURCE.$(file)_$(task) := $(FORMAL_DIR)/$(file).sby) \
+  $(eval FORMAL_TASK.$(file)_$(task) := $(task))))
+
+# The detector's capture proof has its own folder and runs in test-detect too.
+FORMAL_SOURCE.capture_ctrl := $(ROOT)/dv/unit/detect/formal/capture_ctrl.sby
+
+FORMAL_PROOFS := $(foreach file,$(FORMAL_FILES),$(addprefix $(file)_,$(FORMAL_TASKS.$(file)))) \
+  capture_ctrl
+
+.PHONY: formal formal-force
+
+formal: $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/%.result)
+	@cat $^
+	@passed=$$(cat $^ | grep -c '^PASS'); failed=$$(cat $^ | grep -c -v '^PASS'); \
+	  echo "formal: $$passed passed, $$failed failed"; test $$failed -eq 0 && test $$passed -gt 0
+
+# A proof that fails, runs out of time or cannot start leaves a FAIL line.
+$(FORMAL_BUILD)/%.result: formal-force
+	@mkdir -p $(FORMAL_BUILD)
+	@start=$$(date +%s); \
+	cd $(dir $(FORMAL_SOURCE.$*)) && timeout $(FORMAL_TIMEOUT) $(FORMAL_SBY) -f \
+	  -d $(FORMAL_BUILD)/$* $(notdir $(FORMAL_SOURCE.$*)) $(FORMAL_TASK.$*) \
+	  > $(FORMAL_BUILD)/$*.log 2>&1; \
+	$(FORMAL_DIR)/proof_result.sh $(FORMAL_BUILD)/$* $* $$(( $$(date +%s) - start )) > $@
+
+formal-force:

@@ -1,0 +1,2 @@
+skr_fifo_props.sv
+props_bind.sv
