@@ -16,13 +16,14 @@ prove: abc pdr
 cover: smtbmc boolector
 
 [script]
-depth3: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=3 -G WIDTH=8 --top fv_fifo skr_ram_1r1w.sv skr_fifo.sv skr_fifo_props.sv fv_fifo.sv
-depth4: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=4 -G WIDTH=8 --top fv_fifo skr_ram_1r1w.sv skr_fifo.sv skr_fifo_props.sv fv_fifo.sv
-ram4: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=4 -G WIDTH=1025 --top fv_fifo fv_ram_1r1w.sv skr_fifo.sv skr_fifo_props.sv fv_fifo.sv
-ram5: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=5 -G WIDTH=820 --top fv_fifo fv_ram_1r1w.sv skr_fifo.sv skr_fifo_props.sv fv_fifo.sv
+depth3: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=3 -G WIDTH=8 --top fv_fifo skr_ram_pkg.sv skr_ram_1r1w.sv skr_fifo.sv skr_fifo_props.sv fv_fifo.sv
+depth4: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=4 -G WIDTH=8 --top fv_fifo skr_ram_pkg.sv skr_ram_1r1w.sv skr_fifo.sv skr_fifo_props.sv fv_fifo.sv
+ram4: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=4 -G WIDTH=1025 --top fv_fifo skr_ram_pkg.sv fv_ram_1r1w.sv skr_fifo.sv skr_fifo_props.sv fv_fifo.sv
+ram5: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=5 -G WIDTH=820 --top fv_fifo skr_ram_pkg.sv fv_ram_1r1w.sv skr_fifo.sv skr_fifo_props.sv fv_fifo.sv
 prep -top fv_fifo
 
 [files]
+../../rtl/common/skr_ram_pkg.sv
 ../../rtl/common/skr_ram_1r1w.sv
 ../../rtl/common/skr_fifo.sv
 fv_ram_1r1w.sv

@@ -5,6 +5,7 @@ module skr_ram_1r1w #(
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic              i_rd_en,
     input  logic [ADDR_W-1:0] i_rd_addr,
     output logic [ WIDTH-1:0] o_rd_data,
@@ -15,6 +16,9 @@ module skr_ram_1r1w #(
 
   logic [WIDTH-1:0] mem[DEPTH];
   logic [WIDTH-1:0] rd_data_r;
+  logic             unused_reset;
+
+  assign unused_reset = i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (i_wr_en) mem[i_wr_addr] <= i_wr_data;
