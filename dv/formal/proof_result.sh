@@ -24,7 +24,7 @@ case "$mode $engine" in
 esac
 
 if [ "$result" = PASS ]; then
-  printf 'PASS %-22s %-32s %ss\n' "$name" "$kind" "$seconds"
+  printf 'PASS %-24s %-32s %ss\n' "$name" "$kind" "$seconds"
 else
-  printf 'FAIL %-22s %-32s %ss, %s, see %s/logfile.txt\n' "$name" "$kind" "$seconds" "$result" "$dir"
+  printf 'FAIL %-24s %-32s %ss, %s, see %s/logfile.txt\n' "$name" "$kind" "$seconds" "$result" "$dir"
 fi

@@ -1,2 +1,3 @@
 skr_fifo_props.sv
+skr_axi_wr_arb_props.sv
 props_bind.sv
