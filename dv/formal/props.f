@@ -1,3 +1,4 @@
 skr_fifo_props.sv
 skr_axi_wr_arb_props.sv
+skr_ring_writer_props.sv
 props_bind.sv

@@ -60,3 +60,41 @@ bind skr_axi_wr_arb skr_axi_wr_arb_props #(
     .o_pend_w       (),
     .o_pend_b       ()
 );
+
+bind skr_ring_writer skr_ring_writer_props #(
+    .DESC_EN   (DESC_EN),
+    .MAX_BURSTS(MAX_BURSTS)
+) u_ring_writer_props (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_slot_req    (i_slot_req),
+    .i_slot_grant  (o_slot_grant),
+    .i_rec_take    (o_rec_take),
+    .i_beat_valid  (i_beat_valid),
+    .i_beat_ready  (o_beat_ready),
+    .i_beat_data   (i_beat_data),
+    .i_ring_base   (i_ring_base),
+    .i_ring_size   (i_ring_size),
+    .i_ring_clear  (i_ring_clear),
+    .i_rd_index    (i_rd_index),
+    .i_stop        (i_stop),
+    .i_stop_rewind (i_stop_rewind),
+    .i_wr_index    (o_wr_index),
+    .i_issued_index(o_issued_index),
+    .i_visible     (o_visible),
+    .i_drop_full   (o_drop_full),
+    .i_aw_valid    (o_aw_valid),
+    .i_aw_ready    (i_aw_ready),
+    .i_aw_addr     (o_aw_addr),
+    .i_aw_len      (o_aw_len),
+    .i_w_valid     (o_w_valid),
+    .i_w_ready     (i_w_ready),
+    .i_w_data      (o_w_data),
+    .i_w_last      (o_w_last),
+    .i_b_valid     (i_b_valid),
+    .i_b_error     (i_b_error),
+    .i_pick        (1'b1),
+    .o_slot_open   (),
+    .o_w_open      (),
+    .o_b_open      ()
+);
