@@ -98,3 +98,13 @@ bind skr_ring_writer skr_ring_writer_props #(
     .o_w_open      (),
     .o_b_open      ()
 );
+
+bind skr_freeze skr_freeze_props #(
+    .NUM_REQ   (NUM_REQ),
+    .NUM_COPIES(NUM_COPIES)
+) u_freeze_props (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_req   (i_req),
+    .i_freeze(o_freeze)
+);
