@@ -4,26 +4,26 @@ module fv_axi_wr_arb
 #(
     parameter int unsigned MAX_BURSTS = 4
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input logic                  i_base_aw_valid,
-    input addr_t                 i_base_aw_addr,
-    input logic [ AXI_LEN_W-1:0] i_base_aw_len,
-    input logic                  i_base_w_valid,
-    input logic [AXI_DATA_W-1:0] i_base_w_data,
-    input logic [AXI_STRB_W-1:0] i_base_w_strb,
-    input logic                  i_ring_aw_valid,
-    input addr_t                 i_ring_aw_addr,
-    input logic [ AXI_LEN_W-1:0] i_ring_aw_len,
-    input logic                  i_ring_w_valid,
-    input logic [AXI_DATA_W-1:0] i_ring_w_data,
-    input logic [AXI_STRB_W-1:0] i_ring_w_strb,
-    input logic                  i_axi_awready,
-    input logic                  i_axi_wready,
-    input logic                  i_axi_bvalid,
-    input logic [  AXI_ID_W-1:0] i_axi_bid,
-    input logic [           1:0] i_axi_bresp,
-    input logic                  i_pick
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_base_aw_valid,
+    input addr_t                  i_base_aw_addr,
+    input logic  [ AXI_LEN_W-1:0] i_base_aw_len,
+    input logic                   i_base_w_valid,
+    input logic  [AXI_DATA_W-1:0] i_base_w_data,
+    input logic  [AXI_STRB_W-1:0] i_base_w_strb,
+    input logic                   i_ring_aw_valid,
+    input addr_t                  i_ring_aw_addr,
+    input logic  [ AXI_LEN_W-1:0] i_ring_aw_len,
+    input logic                   i_ring_w_valid,
+    input logic  [AXI_DATA_W-1:0] i_ring_w_data,
+    input logic  [AXI_STRB_W-1:0] i_ring_w_strb,
+    input logic                   i_axi_awready,
+    input logic                   i_axi_wready,
+    input logic                   i_axi_bvalid,
+    input logic  [  AXI_ID_W-1:0] i_axi_bid,
+    input logic  [           1:0] i_axi_bresp,
+    input logic                   i_pick
 );
 
   localparam int unsigned PEND_W = $clog2(MAX_BURSTS + 2);
@@ -38,28 +38,28 @@ module fv_axi_wr_arb
   end
 
   // WRITERS
-  logic                  base_aw_valid;
-  logic                  base_aw_ready;
-  addr_t                 base_aw_addr;
-  logic [ AXI_LEN_W-1:0] base_aw_len;
-  logic                  base_w_valid;
-  logic                  base_w_ready;
-  logic [AXI_DATA_W-1:0] base_w_data;
-  logic [AXI_STRB_W-1:0] base_w_strb;
-  logic                  base_w_last;
-  logic                  base_b_valid;
-  logic                  base_b_error;
-  logic                  ring_aw_valid;
-  logic                  ring_aw_ready;
-  addr_t                 ring_aw_addr;
-  logic [ AXI_LEN_W-1:0] ring_aw_len;
-  logic                  ring_w_valid;
-  logic                  ring_w_ready;
-  logic [AXI_DATA_W-1:0] ring_w_data;
-  logic [AXI_STRB_W-1:0] ring_w_strb;
-  logic                  ring_w_last;
-  logic                  ring_b_valid;
-  logic                  ring_b_error;
+  logic                   base_aw_valid;
+  logic                   base_aw_ready;
+  addr_t                  base_aw_addr;
+  logic  [ AXI_LEN_W-1:0] base_aw_len;
+  logic                   base_w_valid;
+  logic                   base_w_ready;
+  logic  [AXI_DATA_W-1:0] base_w_data;
+  logic  [AXI_STRB_W-1:0] base_w_strb;
+  logic                   base_w_last;
+  logic                   base_b_valid;
+  logic                   base_b_error;
+  logic                   ring_aw_valid;
+  logic                   ring_aw_ready;
+  addr_t                  ring_aw_addr;
+  logic  [ AXI_LEN_W-1:0] ring_aw_len;
+  logic                   ring_w_valid;
+  logic                   ring_w_ready;
+  logic  [AXI_DATA_W-1:0] ring_w_data;
+  logic  [AXI_STRB_W-1:0] ring_w_strb;
+  logic                   ring_w_last;
+  logic                   ring_b_valid;
+  logic                   ring_b_error;
 
   fv_wr_source u_base (
       .i_clk     (i_clk),
@@ -102,14 +102,14 @@ module fv_axi_wr_arb
   );
 
   // DESIGN
-  logic                  axi_awvalid;
-  addr_t                 axi_awaddr;
-  logic [ AXI_LEN_W-1:0] axi_awlen;
-  logic                  axi_wvalid;
-  logic [AXI_DATA_W-1:0] axi_wdata;
-  logic [AXI_STRB_W-1:0] axi_wstrb;
-  logic                  axi_wlast;
-  logic                  axi_bready;
+  logic                   axi_awvalid;
+  addr_t                  axi_awaddr;
+  logic  [ AXI_LEN_W-1:0] axi_awlen;
+  logic                   axi_wvalid;
+  logic  [AXI_DATA_W-1:0] axi_wdata;
+  logic  [AXI_STRB_W-1:0] axi_wstrb;
+  logic                   axi_wlast;
+  logic                   axi_bready;
 
   skr_axi_wr_arb #(
       .MAX_BURSTS(MAX_BURSTS)

@@ -2,7 +2,7 @@
 module fv_fifo #(
     parameter int unsigned DEPTH  = 4,
     parameter int unsigned WIDTH  = 8,
-    parameter int unsigned DATA_W = 2  // free data bits, the rest tied to zero
+    parameter int unsigned DATA_W = 2   // free data bits, the rest tied to zero
 ) (
     input logic              i_clk,
     input logic              i_rst_n,

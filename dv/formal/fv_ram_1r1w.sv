@@ -14,7 +14,7 @@ module skr_ram_1r1w #(
     input  logic [ WIDTH-1:0] i_wr_data
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem          [DEPTH];
   logic [WIDTH-1:0] rd_data_r;
   logic             unused_reset;
 

@@ -4,25 +4,25 @@ module fv_ring_writer
 #(
     parameter bit          DESC_EN    = 1'b1,
     parameter int unsigned MAX_BURSTS = 4,
-    parameter int unsigned MAX_SIZE   = 6   // largest ring in records
+    parameter int unsigned MAX_SIZE   = 6      // largest ring in records
 ) (
-    input logic                i_clk,
-    input logic                i_rst_n,
-    input logic                i_slot_req,
-    input logic                i_rec_valid,
-    input logic                i_beat_valid,
-    input logic [AXI_DATA_W-1:0] i_beat_data,
-    input addr_t               i_ring_base,
-    input logic         [15:0] i_ring_size,
-    input logic                i_ring_clear,
-    input logic         [15:0] i_rd_index,
-    input logic                i_stop,
-    input logic                i_stop_rewind,
-    input logic                i_aw_ready,
-    input logic                i_w_ready,
-    input logic                i_b_valid,
-    input logic                i_b_error,
-    input logic                i_pick
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_slot_req,
+    input logic                   i_rec_valid,
+    input logic                   i_beat_valid,
+    input logic  [AXI_DATA_W-1:0] i_beat_data,
+    input addr_t                  i_ring_base,
+    input logic  [          15:0] i_ring_size,
+    input logic                   i_ring_clear,
+    input logic  [          15:0] i_rd_index,
+    input logic                   i_stop,
+    input logic                   i_stop_rewind,
+    input logic                   i_aw_ready,
+    input logic                   i_w_ready,
+    input logic                   i_b_valid,
+    input logic                   i_b_error,
+    input logic                   i_pick
 );
 
   localparam int unsigned RING_BEATS = DESC_EN ? REC_BEATS : HDR_BYTES / BEAT_BYTES;
@@ -40,24 +40,24 @@ module fv_ring_writer
   end
 
   // DESIGN
-  logic                  slot_grant;
-  logic                  rec_take;
-  logic                  beat_ready;
-  index_t                wr_index;
-  index_t                issued_index;
-  logic                  idle;
-  logic                  visible;
-  logic                  drop_full;
-  logic                  wr_error;
-  logic [          31:0] drop_error_count;
-  logic                  drop_error_valid;
-  logic                  aw_valid;
-  addr_t                 aw_addr;
-  logic [ AXI_LEN_W-1:0] aw_len;
-  logic                  w_valid;
-  logic [AXI_DATA_W-1:0] w_data;
-  logic [AXI_STRB_W-1:0] w_strb;
-  logic                  w_last;
+  logic                    slot_grant;
+  logic                    rec_take;
+  logic                    beat_ready;
+  index_t                  wr_index;
+  index_t                  issued_index;
+  logic                    idle;
+  logic                    visible;
+  logic                    drop_full;
+  logic                    wr_error;
+  logic   [          31:0] drop_error_count;
+  logic                    drop_error_valid;
+  logic                    aw_valid;
+  addr_t                   aw_addr;
+  logic   [ AXI_LEN_W-1:0] aw_len;
+  logic                    w_valid;
+  logic   [AXI_DATA_W-1:0] w_data;
+  logic   [AXI_STRB_W-1:0] w_strb;
+  logic                    w_last;
 
   skr_ring_writer #(
       .DESC_EN   (DESC_EN),
@@ -145,16 +145,16 @@ module fv_ring_writer
   // RING AND HOST
   // The working ring changes only when a frame begins with a new ring, and the register
   // file clears the read index with it. The host frees records up to the visible index.
-  addr_t  base_prev_r;
+  addr_t base_prev_r;
   index_t size_prev_r;
   index_t rd_prev_r;
   index_t wr_prev_r;
-  logic   clear_prev_r;
-  logic   idle_prev_r;
-  logic   stop_held_r;  // a stop lasts until its rewind
-  logic   [16:0] rd_step;
-  logic   [16:0] rd_room;
-  logic   [40:0] ring_end;
+  logic clear_prev_r;
+  logic idle_prev_r;
+  logic stop_held_r;  // a stop lasts until its rewind
+  logic [16:0] rd_step;
+  logic [16:0] rd_room;
+  logic [40:0] ring_end;
 
   always_ff @(posedge i_clk) begin
     base_prev_r  <= i_ring_base;
@@ -245,34 +245,36 @@ module fv_ring_writer
     return two ? 2'd2 : 2'd1;
   endfunction
 
-  addr_t      first_addr;  // address of the record whose first burst is on AW
-  beat_cnt_t  first_beats;
-  addr_t      next_rec_addr;
-  logic       first_on_aw;
-  logic       second_on_aw;
+  addr_t first_addr;  // address of the record whose first burst is on AW
+  beat_cnt_t first_beats;
+  addr_t next_rec_addr;
+  logic first_on_aw;
+  logic second_on_aw;
   logic [2:0] resp_count;
   logic [2:0] resp_ones;
   logic [2:0] ones_ahead;  // records ending among the responses before the chosen one
-  logic       resp_at[MAX_BURSTS];
+  logic resp_at[MAX_BURSTS];
   logic [1:0] plan_count;
   logic [1:0] plan_at;
-  beat_cnt_t  plan_beats[2];
-  logic       plan_two[2];
-  index_t     plan_slot[2];
+  beat_cnt_t plan_beats[2];
+  logic plan_two[2];
+  index_t plan_slot[2];
   logic [1:0] head_aw;
   logic [1:0] tail_aw;
-  logic       head_w_done;
-  pend_t      w_open_bursts;
-  pend_t      b_open_bursts;
-  logic       mine_head;
-  logic       mine_tail;
+  logic head_w_done;
+  pend_t w_open_bursts;
+  pend_t b_open_bursts;
+  logic mine_head;
+  logic mine_tail;
 
-  beat_cnt_t  mine_beats;
-  addr_t      last_addr;  // address of the record whose first burst went last
-  beat_cnt_t  last_beats;
+  beat_cnt_t mine_beats;
+  addr_t last_addr;  // address of the record whose first burst went last
+  beat_cnt_t last_beats;
 
   assign first_addr = slot_addr(i_ring_base, u_props.write_r);
-  assign last_addr = slot_addr(i_ring_base, index_before(u_props.write_r, index_t'(1), i_ring_size));
+  assign last_addr = slot_addr(
+      i_ring_base, index_before(u_props.write_r, index_t'(1), i_ring_size)
+  );
   assign last_beats = first_beats_at(last_addr);
   assign mine_beats = first_beats_at(slot_addr(i_ring_base, u_props.slot_r));
   assign first_beats = first_beats_at(first_addr);
@@ -295,8 +297,8 @@ module fv_ring_writer
     for (int k = 0; k < 2; k++) begin
       plan_at = 2'((int'(u_writer.u_plan.g_flops.rd_ptr_r) + k) % 2);
       {plan_beats[k], plan_two[k]} = u_writer.u_plan.g_flops.mem[plan_at];
-      plan_slot[k] = index_before(u_writer.write_index_r, index_t'(plan_count) - index_t'(k),
-                                  i_ring_size);
+      plan_slot[k] =
+          index_before(u_writer.write_index_r, index_t'(plan_count) - index_t'(k), i_ring_size);
     end
     head_aw = aw_done(plan_two[0], plan_count == 2'd1);
     tail_aw = aw_done(plan_two[1], 1'b1);
@@ -355,10 +357,15 @@ module fv_ring_writer
       end
       if (!u_props.jump_r)
         assert (u_props.slots == ring_gap(u_writer.issued_r, u_writer.write_index_r, i_ring_size));
-      assert (ring_gap(u_writer.issued_r, u_writer.visible_r, i_ring_size) ==
-              ring_gap(u_writer.issued_r, u_writer.write_index_r, i_ring_size) +
-              ring_gap(u_writer.write_index_r, u_props.write_r, i_ring_size) +
-              ring_gap(u_props.write_r, u_writer.visible_r, i_ring_size));
+      assert (ring_gap(
+          u_writer.issued_r, u_writer.visible_r, i_ring_size
+      ) == ring_gap(
+          u_writer.issued_r, u_writer.write_index_r, i_ring_size
+      ) + ring_gap(
+          u_writer.write_index_r, u_props.write_r, i_ring_size
+      ) + ring_gap(
+          u_props.write_r, u_writer.visible_r, i_ring_size
+      ));
 
       // records on W
       assert (u_writer.u_plan.count_r <= 2);
@@ -395,15 +402,17 @@ module fv_ring_writer
         if ((k + 1 < int'(resp_count)) && !resp_at[k]) assert (resp_at[k+1]);
       end
       if (resp_count != '0) begin
-        if (second_on_aw) assert (!resp_at[int'(resp_count)-1]);
-        else assert (resp_at[int'(resp_count)-1]);
+        if (second_on_aw)
+          assert (!resp_at[int'(resp_count)-1]);
+          else assert (resp_at[int'(resp_count)-1]);
       end
       if (u_writer.record_error_r)
         assert (((resp_count != '0) && resp_at[0]) || ((resp_count == '0) && second_on_aw));
       if (!u_props.error_seen_r) begin
         assert (!u_writer.blocked_r && !u_writer.record_error_r);
-        assert (ring_gap(u_props.write_r, u_writer.visible_r, i_ring_size) ==
-                17'(resp_ones) + 17'(second_on_aw));
+        assert (ring_gap(
+            u_props.write_r, u_writer.visible_r, i_ring_size
+        ) == 17'(resp_ones) + 17'(second_on_aw));
       end else begin
         assert (u_writer.blocked_r || u_writer.record_error_r);
       end
@@ -446,7 +455,7 @@ module fv_ring_writer
             assert (int'(u_props.b_ahead_r) + 1 == int'(resp_count));
           end else begin
             assert (int'(u_props.b_ahead_r) + 2 <= int'(resp_count));
-            assert (resp_at[u_props.b_ahead_r + 1'b1]);
+            assert (resp_at[u_props.b_ahead_r+1'b1]);
           end
         end else if (!u_props.split_r) begin
           assert (u_props.b_left_r == 2'd1);
@@ -457,12 +466,13 @@ module fv_ring_writer
           assert (u_props.b_left_r == 2'd1);
           assert (u_props.b_ahead_r == '0);
           assert (u_writer.record_error_r == !u_props.ok_r);
-          if (u_props.aw_second_wait_r) assert (resp_count == '0);
-          else assert ((resp_count != '0) && resp_at[0]);
+          if (u_props.aw_second_wait_r)
+            assert (resp_count == '0);
+            else assert ((resp_count != '0) && resp_at[0]);
         end
         if ((u_props.b_ahead_r == '0) && (u_props.b_left_r != 2'd1 || !u_props.split_r))
           assert (!u_writer.record_error_r);
-        if (u_props.b_ahead_r != '0) assert (resp_at[u_props.b_ahead_r - 1'b1]);
+        if (u_props.b_ahead_r != '0) assert (resp_at[u_props.b_ahead_r-1'b1]);
         if (!u_props.ok_r) assert (u_props.error_seen_r);
         if (!u_props.error_seen_r)
           assert (ring_gap(u_props.slot_r, u_writer.visible_r, i_ring_size) == 17'(ones_ahead));

@@ -3,25 +3,25 @@ module fv_wr_source
   import skr_pkg::*;
 #(
     parameter int unsigned MAX_LEN = AXI_MAX_BEATS - 1,
-    parameter int unsigned DEPTH   = 4  // bursts granted and waiting for their beats
+    parameter int unsigned DEPTH = 4  // bursts granted and waiting for their beats
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_aw_valid,
-    input  addr_t                 i_aw_addr,
-    input  logic [ AXI_LEN_W-1:0] i_aw_len,
-    input  logic                  i_w_valid,
-    input  logic [AXI_DATA_W-1:0] i_w_data,
-    input  logic [AXI_STRB_W-1:0] i_w_strb,
-    output logic                  o_aw_valid,
-    input  logic                  i_aw_ready,
-    output addr_t                 o_aw_addr,
-    output logic [ AXI_LEN_W-1:0] o_aw_len,
-    output logic                  o_w_valid,
-    input  logic                  i_w_ready,
-    output logic [AXI_DATA_W-1:0] o_w_data,
-    output logic [AXI_STRB_W-1:0] o_w_strb,
-    output logic                  o_w_last
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_aw_valid,
+    input  addr_t                  i_aw_addr,
+    input  logic  [ AXI_LEN_W-1:0] i_aw_len,
+    input  logic                   i_w_valid,
+    input  logic  [AXI_DATA_W-1:0] i_w_data,
+    input  logic  [AXI_STRB_W-1:0] i_w_strb,
+    output logic                   o_aw_valid,
+    input  logic                   i_aw_ready,
+    output addr_t                  o_aw_addr,
+    output logic  [ AXI_LEN_W-1:0] o_aw_len,
+    output logic                   o_w_valid,
+    input  logic                   i_w_ready,
+    output logic  [AXI_DATA_W-1:0] o_w_data,
+    output logic  [AXI_STRB_W-1:0] o_w_strb,
+    output logic                   o_w_last
 );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
@@ -32,7 +32,7 @@ module fv_wr_source
   assign o_aw_len   = i_aw_len;
 
   // GRANTED LENGTHS
-  logic [AXI_LEN_W-1:0] len_r  [DEPTH];
+  logic [AXI_LEN_W-1:0] len_r   [DEPTH];
   logic [  COUNT_W-1:0] count_r;
   logic [AXI_LEN_W-1:0] beat_r;
   logic                 grant;
@@ -40,8 +40,8 @@ module fv_wr_source
   logic                 done;
 
   assign grant = i_aw_valid && i_aw_ready;
-  assign beat = o_w_valid && i_w_ready;
-  assign done = beat && o_w_last;
+  assign beat  = o_w_valid && i_w_ready;
+  assign done  = beat && o_w_last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -69,12 +69,12 @@ module fv_wr_source
 
   // RULES OF USE
   // Requests hold until taken, as on AXI, and beats wait for a granted burst.
-  logic                  aw_wait_r;
-  addr_t                 aw_addr_r;
-  logic [ AXI_LEN_W-1:0] aw_len_r;
-  logic                  w_wait_r;
-  logic [AXI_DATA_W-1:0] w_data_r;
-  logic [AXI_STRB_W-1:0] w_strb_r;
+  logic                   aw_wait_r;
+  addr_t                  aw_addr_r;
+  logic  [ AXI_LEN_W-1:0] aw_len_r;
+  logic                   w_wait_r;
+  logic  [AXI_DATA_W-1:0] w_data_r;
+  logic  [AXI_STRB_W-1:0] w_strb_r;
 
   always_ff @(posedge i_clk) begin
     aw_wait_r <= i_rst_n && i_aw_valid && !i_aw_ready;

@@ -3,50 +3,50 @@ module skr_axi_wr_arb_props
   import skr_pkg::*;
 #(
     parameter  int unsigned MAX_BURSTS = 16,
-    parameter  int unsigned W_BURSTS   = 4,                       // granted bursts owing beats
+    parameter  int unsigned W_BURSTS   = 4,                      // granted bursts owing beats
     localparam int unsigned PEND_W     = $clog2(MAX_BURSTS + 2)
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_base_aw_valid,
-    input  logic                  i_base_aw_ready,
-    input  addr_t                 i_base_aw_addr,
-    input  logic [ AXI_LEN_W-1:0] i_base_aw_len,
-    input  logic                  i_base_w_valid,
-    input  logic                  i_base_w_ready,
-    input  logic [AXI_DATA_W-1:0] i_base_w_data,
-    input  logic [AXI_STRB_W-1:0] i_base_w_strb,
-    input  logic                  i_base_w_last,
-    input  logic                  i_base_b_valid,
-    input  logic                  i_base_b_error,
-    input  logic                  i_ring_aw_valid,
-    input  logic                  i_ring_aw_ready,
-    input  addr_t                 i_ring_aw_addr,
-    input  logic [ AXI_LEN_W-1:0] i_ring_aw_len,
-    input  logic                  i_ring_w_valid,
-    input  logic                  i_ring_w_ready,
-    input  logic [AXI_DATA_W-1:0] i_ring_w_data,
-    input  logic [AXI_STRB_W-1:0] i_ring_w_strb,
-    input  logic                  i_ring_w_last,
-    input  logic                  i_ring_b_valid,
-    input  logic                  i_ring_b_error,
-    input  logic                  i_axi_awvalid,
-    input  logic                  i_axi_awready,
-    input  addr_t                 i_axi_awaddr,
-    input  logic [ AXI_LEN_W-1:0] i_axi_awlen,
-    input  logic                  i_axi_wvalid,
-    input  logic                  i_axi_wready,
-    input  logic [AXI_DATA_W-1:0] i_axi_wdata,
-    input  logic [AXI_STRB_W-1:0] i_axi_wstrb,
-    input  logic                  i_axi_wlast,
-    input  logic                  i_axi_bvalid,
-    input  logic                  i_axi_bready,
-    input  logic [  AXI_ID_W-1:0] i_axi_bid,
-    input  logic [           1:0] i_axi_bresp,
-    input  logic                  i_pick,           // follow the burst granted in this clock
-    output logic [    PEND_W-1:0] o_pend_aw,        // granted bursts not yet on AW
-    output logic [    PEND_W-1:0] o_pend_w,         // granted bursts without their last beat
-    output logic [    PEND_W-1:0] o_pend_b          // granted bursts without a response
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_base_aw_valid,
+    input  logic                   i_base_aw_ready,
+    input  addr_t                  i_base_aw_addr,
+    input  logic  [ AXI_LEN_W-1:0] i_base_aw_len,
+    input  logic                   i_base_w_valid,
+    input  logic                   i_base_w_ready,
+    input  logic  [AXI_DATA_W-1:0] i_base_w_data,
+    input  logic  [AXI_STRB_W-1:0] i_base_w_strb,
+    input  logic                   i_base_w_last,
+    input  logic                   i_base_b_valid,
+    input  logic                   i_base_b_error,
+    input  logic                   i_ring_aw_valid,
+    input  logic                   i_ring_aw_ready,
+    input  addr_t                  i_ring_aw_addr,
+    input  logic  [ AXI_LEN_W-1:0] i_ring_aw_len,
+    input  logic                   i_ring_w_valid,
+    input  logic                   i_ring_w_ready,
+    input  logic  [AXI_DATA_W-1:0] i_ring_w_data,
+    input  logic  [AXI_STRB_W-1:0] i_ring_w_strb,
+    input  logic                   i_ring_w_last,
+    input  logic                   i_ring_b_valid,
+    input  logic                   i_ring_b_error,
+    input  logic                   i_axi_awvalid,
+    input  logic                   i_axi_awready,
+    input  addr_t                  i_axi_awaddr,
+    input  logic  [ AXI_LEN_W-1:0] i_axi_awlen,
+    input  logic                   i_axi_wvalid,
+    input  logic                   i_axi_wready,
+    input  logic  [AXI_DATA_W-1:0] i_axi_wdata,
+    input  logic  [AXI_STRB_W-1:0] i_axi_wstrb,
+    input  logic                   i_axi_wlast,
+    input  logic                   i_axi_bvalid,
+    input  logic                   i_axi_bready,
+    input  logic  [  AXI_ID_W-1:0] i_axi_bid,
+    input  logic  [           1:0] i_axi_bresp,
+    input  logic                   i_pick,           // follow the burst granted in this clock
+    output logic  [    PEND_W-1:0] o_pend_aw,        // granted bursts not yet on AW
+    output logic  [    PEND_W-1:0] o_pend_w,         // granted bursts without their last beat
+    output logic  [    PEND_W-1:0] o_pend_b          // granted bursts without a response
 );
 
   localparam logic OWNER_BASE = 1'b0;
@@ -96,22 +96,22 @@ module skr_axi_wr_arb_props
   logic                  follow_r;
   logic                  owner_r;
   addr_t                 addr_r;
-  logic [ AXI_LEN_W-1:0] len_r;
+  logic  [AXI_LEN_W-1:0] len_r;
   logic                  aw_wait_r;
   logic                  w_wait_r;
-  logic [    PEND_W-1:0] aw_ahead_r;
-  logic [    PEND_W-1:0] w_ahead_r;
-  logic [    PEND_W-1:0] b_ahead_r;
-  logic [ AXI_LEN_W-1:0] beats_r;
+  logic  [   PEND_W-1:0] aw_ahead_r;
+  logic  [   PEND_W-1:0] w_ahead_r;
+  logic  [   PEND_W-1:0] b_ahead_r;
+  logic  [AXI_LEN_W-1:0] beats_r;
   logic                  start;
   logic                  aw_turn;
   logic                  w_turn;
   logic                  b_turn;
 
-  assign start = i_pick && grant && !follow_r;
+  assign start   = i_pick && grant && !follow_r;
   assign aw_turn = follow_r && aw_wait_r && (aw_ahead_r == '0);
-  assign w_turn = follow_r && w_wait_r && (w_ahead_r == '0);
-  assign b_turn = follow_r && (b_ahead_r == '0);
+  assign w_turn  = follow_r && w_wait_r && (w_ahead_r == '0);
+  assign b_turn  = follow_r && (b_ahead_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

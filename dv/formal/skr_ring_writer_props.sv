@@ -6,38 +6,38 @@ module skr_ring_writer_props
     parameter  int unsigned MAX_BURSTS = 16,
     localparam int unsigned INDEX_W    = 16
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_slot_req,
-    input  logic                  i_slot_grant,
-    input  logic                  i_rec_take,
-    input  logic                  i_beat_valid,
-    input  logic                  i_beat_ready,
-    input  logic [AXI_DATA_W-1:0] i_beat_data,
-    input  addr_t                 i_ring_base,
-    input  logic [   INDEX_W-1:0] i_ring_size,
-    input  logic                  i_ring_clear,
-    input  logic [   INDEX_W-1:0] i_rd_index,
-    input  logic                  i_stop,
-    input  logic                  i_stop_rewind,
-    input  logic [   INDEX_W-1:0] i_wr_index,
-    input  logic [   INDEX_W-1:0] i_issued_index,
-    input  logic                  i_visible,
-    input  logic                  i_drop_full,
-    input  logic                  i_aw_valid,
-    input  logic                  i_aw_ready,
-    input  addr_t                 i_aw_addr,
-    input  logic [ AXI_LEN_W-1:0] i_aw_len,
-    input  logic                  i_w_valid,
-    input  logic                  i_w_ready,
-    input  logic [AXI_DATA_W-1:0] i_w_data,
-    input  logic                  i_w_last,
-    input  logic                  i_b_valid,
-    input  logic                  i_b_error,
-    input  logic                  i_pick,        // follow the record whose first burst is taken
-    output logic                  o_slot_open,   // a slot is taken and its record not yet
-    output logic                  o_w_open,      // a burst has its address and owes beats
-    output logic                  o_b_open       // a burst has its last beat and owes a response
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_slot_req,
+    input  logic                   i_slot_grant,
+    input  logic                   i_rec_take,
+    input  logic                   i_beat_valid,
+    input  logic                   i_beat_ready,
+    input  logic  [AXI_DATA_W-1:0] i_beat_data,
+    input  addr_t                  i_ring_base,
+    input  logic  [   INDEX_W-1:0] i_ring_size,
+    input  logic                   i_ring_clear,
+    input  logic  [   INDEX_W-1:0] i_rd_index,
+    input  logic                   i_stop,
+    input  logic                   i_stop_rewind,
+    input  logic  [   INDEX_W-1:0] i_wr_index,
+    input  logic  [   INDEX_W-1:0] i_issued_index,
+    input  logic                   i_visible,
+    input  logic                   i_drop_full,
+    input  logic                   i_aw_valid,
+    input  logic                   i_aw_ready,
+    input  addr_t                  i_aw_addr,
+    input  logic  [ AXI_LEN_W-1:0] i_aw_len,
+    input  logic                   i_w_valid,
+    input  logic                   i_w_ready,
+    input  logic  [AXI_DATA_W-1:0] i_w_data,
+    input  logic                   i_w_last,
+    input  logic                   i_b_valid,
+    input  logic                   i_b_error,
+    input  logic                   i_pick,          // follow the record whose first burst is taken
+    output logic                   o_slot_open,     // a slot is taken and its record not yet
+    output logic                   o_w_open,        // a burst has its address and owes beats
+    output logic                   o_b_open         // a burst has its last beat and owes a response
 );
 
   localparam int unsigned RING_BEATS = DESC_EN ? REC_BEATS : HDR_BYTES / BEAT_BYTES;
@@ -74,17 +74,17 @@ module skr_ring_writer_props
   logic   refused_prev_r;
 
   always_ff @(posedge i_clk) begin
-    issued_prev_r <= i_issued_index;
-    wr_prev_r     <= i_wr_index;
-    rd_prev_r     <= i_rd_index;
-    jump_r        <= !i_rst_n || i_ring_clear || i_stop_rewind;
-    b_prev_r      <= i_rst_n && i_b_valid;
-    issue_prev_r  <= i_rst_n && i_slot_req && i_slot_grant && !i_ring_clear && !i_stop_rewind;
+    issued_prev_r  <= i_issued_index;
+    wr_prev_r      <= i_wr_index;
+    rd_prev_r      <= i_rd_index;
+    jump_r         <= !i_rst_n || i_ring_clear || i_stop_rewind;
+    b_prev_r       <= i_rst_n && i_b_valid;
+    issue_prev_r   <= i_rst_n && i_slot_req && i_slot_grant && !i_ring_clear && !i_stop_rewind;
     refused_prev_r <= i_rst_n && i_slot_req && !i_slot_grant && !i_stop;
   end
 
-  logic issue_step;
-  logic visible_step;
+  logic   issue_step;
+  logic   visible_step;
   count_t rd_step;
 
   assign issue_step = !jump_r && (i_issued_index != issued_prev_r);
@@ -138,11 +138,11 @@ module skr_ring_writer_props
 
   // RECORD BURSTS
   // Records are written in slot order, each as one burst or as two split at 4 KB.
-  index_t               write_r;  // slot of the next record to be written
-  logic [ BEAT_W-1:0]   rec_left_r;  // beats of the record still without an address
-  addr_t                next_addr_r;
-  logic [ BEAT_W-1:0]   aw_beats;
-  addr_t                aw_end;
+  index_t              write_r;  // slot of the next record to be written
+  logic   [BEAT_W-1:0] rec_left_r;  // beats of the record still without an address
+  addr_t               next_addr_r;
+  logic   [BEAT_W-1:0] aw_beats;
+  addr_t               aw_end;
 
   assign rec_first = (rec_left_r == '0);
   assign aw_beats = BEAT_W'(i_aw_len) + 1'b1;
@@ -194,30 +194,30 @@ module skr_ring_writer_props
   // CHOSEN RECORD
   // One record is followed from its first burst through its beats and responses.
   // The pick is free, so every record is covered.
-  logic                 follow_r;
-  index_t               slot_r;
-  logic                 split_r;
-  logic [AXI_LEN_W-1:0] len_first_r;
-  logic [AXI_LEN_W-1:0] len_second_r;
-  logic                 aw_second_wait_r;  // the second burst has no address yet
-  logic                 w_second_r;  // its beats are those of the second burst
-  pend_t                w_ahead_r;
-  pend_t                b_ahead_r;
-  logic [ BEAT_W-1:0]   beats_r;
-  logic                 w_wait_r;
-  logic [        1:0]   b_left_r;
-  logic                 ok_r;
-  logic                 error_seen_r;  // a response failed since the indices were set
-  logic                 expect_r;
-  logic                 expect_valid_r;
-  logic                 start;
-  logic                 w_turn;
-  logic                 b_turn;
-  logic [AXI_LEN_W-1:0] len_now;
+  logic                   follow_r;
+  index_t                 slot_r;
+  logic                   split_r;
+  logic   [AXI_LEN_W-1:0] len_first_r;
+  logic   [AXI_LEN_W-1:0] len_second_r;
+  logic                   aw_second_wait_r;  // the second burst has no address yet
+  logic                   w_second_r;  // its beats are those of the second burst
+  pend_t                  w_ahead_r;
+  pend_t                  b_ahead_r;
+  logic   [   BEAT_W-1:0] beats_r;
+  logic                   w_wait_r;
+  logic   [          1:0] b_left_r;
+  logic                   ok_r;
+  logic                   error_seen_r;  // a response failed since the indices were set
+  logic                   expect_r;
+  logic                   expect_valid_r;
+  logic                   start;
+  logic                   w_turn;
+  logic                   b_turn;
+  logic   [AXI_LEN_W-1:0] len_now;
 
-  assign start = i_pick && aw_taken && rec_first && !follow_r;
-  assign w_turn = follow_r && w_wait_r && (w_ahead_r == '0);
-  assign b_turn = follow_r && (b_ahead_r == '0);
+  assign start   = i_pick && aw_taken && rec_first && !follow_r;
+  assign w_turn  = follow_r && w_wait_r && (w_ahead_r == '0);
+  assign b_turn  = follow_r && (b_ahead_r == '0);
   assign len_now = w_second_r ? len_second_r : len_first_r;
 
   always_ff @(posedge i_clk) begin
@@ -282,8 +282,7 @@ module skr_ring_writer_props
   logic second_at_page;
   logic split_at_page;
 
-  assign in_ring = (i_aw_addr >= i_ring_base) &&
-      (aw_end <= slot_addr(i_ring_base, i_ring_size));
+  assign in_ring = (i_aw_addr >= i_ring_base) && (aw_end <= slot_addr(i_ring_base, i_ring_size));
   assign first_at_slot = !rec_first || (i_aw_addr == slot_addr(i_ring_base, write_r));
   assign second_at_page = rec_first ||
       ((i_aw_addr == next_addr_r) && (i_aw_addr[11:0] == '0) && (aw_beats == rec_left_r));
@@ -293,7 +292,9 @@ module skr_ring_writer_props
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      assert (i_slot_grant == (!i_stop && (index_after(i_issued_index, i_ring_size) != i_rd_index)));
+      assert (i_slot_grant == (!i_stop && (index_after(
+          i_issued_index, i_ring_size
+      ) != i_rd_index)));
       assert ((issue_step == issue_prev_r) && (i_drop_full == refused_prev_r));
       if (!i_ring_clear) begin
         assert (held <= count_t'(i_ring_size) - 1'b1);
@@ -321,8 +322,9 @@ module skr_ring_writer_props
   end
 `else
   a_slot_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_slot_grant == (!i_stop && index_after(i_issued_index, i_ring_size) != i_rd_index))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_grant == (!i_stop && index_after(
+      i_issued_index, i_ring_size
+  ) != i_rd_index))
   else $error("skr_ring_writer_props: slot decision differs from the ring rule");
 
   a_slot_taken :
@@ -333,12 +335,15 @@ module skr_ring_writer_props
   a_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_ring_clear |-> held <= count_t'(i_ring_size) - 1'b1 &&
-      held == ring_gap(i_issued_index, i_rd_index, i_ring_size))
+      held == ring_gap(
+      i_issued_index, i_rd_index, i_ring_size
+  ))
   else $error("skr_ring_writer_props: ring holds more than size - 1 records");
 
   a_unseen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_ring_clear |-> unseen == ring_gap(i_issued_index, i_wr_index, i_ring_size) && unseen <= held)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ring_clear |-> unseen == ring_gap(
+      i_issued_index, i_wr_index, i_ring_size
+  ) && unseen <= held)
   else $error("skr_ring_writer_props: visible index passed the issued one");
 
   a_take_has_slot :
