@@ -108,3 +108,20 @@ bind skr_freeze skr_freeze_props #(
     .i_req   (i_req),
     .i_freeze(o_freeze)
 );
+
+bind skr_merge_heads skr_merge_heads_props u_merge_heads_props (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_pass_start  (i_pass_start),
+    .i_stage       (i_stage),
+    .i_stage_index (i_stage_index),
+    .i_stage_row   (i_stage_row),
+    .i_segment_open(i_segment_open),
+    .i_pick        (i_pick),
+    .i_pick_segment(i_pick_segment),
+    .i_picked      (o_picked),
+    .i_picked_index(o_picked_index),
+    .i_heads       (o_heads),
+    .i_fresh       (o_fresh),
+    .i_choose      (1'b1)
+);
