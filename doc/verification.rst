@@ -210,6 +210,8 @@ are not in the build yet.
        ``CNT_MERGE_CYCLES`` / (``CNT_RECORD_JOBS`` - ``CNT_DROP_STAGE``), on
        a 1024x256 pass of four stripes with memory latency from 32 to 96
        clocks (64 on average)
+   * - ``make formal``
+     - the proofs listed under "Formal proofs"
    * - planned
      - a register write in the clock a frame begins
 
@@ -322,3 +324,101 @@ counts as reached when any instance reached it in any run.
 The target lists the figures per unit and in total, the cover point counts
 and the files with the most points never reached, and writes every such
 line and branch to ``build/coverage/uncovered.txt``.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on small instances of the units where a
+fault hides best from simulation: the order and ownership of queued words,
+bursts and records, the ring rules and the merge's pick order. It prints one
+line per proof with its result, method and depth, and fails when a proof
+fails, stays undecided, runs out of time (``FORMAL_TIMEOUT``, 1,200 s) or
+does not start. Cover tasks run with the proofs and must reach every
+``cover`` of their property module, which shows that the properties are not
+met vacuously.
+
+Each proof has a wrapper in ``dv/formal`` (``fv_*``) that drives the unit's
+inputs freely within its rules of use, and a property module
+(``skr_*_props``) that holds every property twice: as an immediate
+assertion, the form that Yosys reads, and as a concurrent assertion for
+simulation. ``dv/formal/props_bind.sv`` binds the property modules into
+every instance of their units, so the fetch unit tests and every top-level
+test, in the simulator and in Verilator, check the same properties.
+
+We check order by following one item that the solver chooses freely (a
+pushed word, a granted burst, a record, a staged record) together with the
+number of items ahead of it. Because the choice is free, the proof covers
+every item. In simulation the choice is tied high, so each item is followed
+as soon as the previous one has left.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - properties
+     - method, size
+   * - ``skr_fifo``
+     - occupancy, ``o_full`` and ``o_empty`` exact, and a chosen word comes
+       out once, in order and unchanged
+     - PDR, unbounded, with flops at depths 3 and 4 and the RAM store at
+       depths 4 and 5, two free data bits
+   * - ``skr_axi_wr_arb``
+     - AW in grant order and sent once, W beats of a burst only from its
+       owner, after its grant, unmixed and as many as its length, each B to
+       the owner of the oldest burst without one, the error flags, no writer
+       passed over twice, and a request that waits only while AW is busy or
+       a burst limit is reached
+     - PDR, unbounded, with 4 bursts awaiting a response and bursts of 1 to
+       16 beats
+   * - ``skr_ring_writer``
+     - the slot rule and the ring-full drop, at most size - 1 records held,
+       a visible index that never passes the issued one and moves only when
+       the next record's responses were all OKAY and no earlier record
+       failed, every burst inside the ring at its slot and split only at
+       4 KB, a taken record on AW in the next clock, and beats that pass
+       from the copy buffer to W unchanged, each burst as long as its AW
+     - k-induction, depth 6, with rings of 2 to 6 records at any base, 4
+       bursts awaiting a response, both record sizes
+   * - ``skr_freeze``
+     - every copy equals the OR of the requests ``FREEZE_LAT`` clocks
+       earlier
+     - PDR, unbounded, with 3 requests and 4 copies
+   * - ``skr_merge_heads`` and ``skr_merge_tree``, picking as
+       ``skr_merge`` does
+     - picks sorted by row, then segment, then staging order, every staged
+       record picked exactly once with its own row and segment, and no pick
+       of an empty segment
+     - k-induction, depth 8, with up to 6 records in 3 segments a pass
+   * - ``skr_capture_ctrl``
+     - no candidate leaves capture unwritten, and the queue never overflows
+     - PDR, unbounded
+
+The proofs assume the following rules of use. Each is checked elsewhere, as
+named.
+
+- A FIFO is never pushed when full or popped when empty (the FIFO's own
+  assertions).
+- A writer holds AW and W until they are taken and gives each burst as many
+  beats as its length (the ring writer's proof, and the protocol checker of
+  the top-level tests for the base and staging writers).
+- The write arbiter offers W only to a burst whose address it has taken
+  (its own proof), and a response comes only after a burst's last beat.
+- The ring changes only when a frame begins with a new ring. The clear
+  lasts one clock, comes while the ring writer is idle and without a slot
+  request or an offered record, and clears the read index (the sequencer's
+  and the register file's tests).
+- The host moves the read index forward and never past ``RING_WR``.
+- A stop lasts until its rewind, which comes while the ring writer is idle
+  (the sequencer's test and the ring writer's own assertion).
+- The copy buffer offers a record only for a taken slot (the merge's unit
+  test).
+- Staging comes before the merge and numbers the records of a pass from 0,
+  and the staged rows of one segment never decrease (``a_rows_in_order``
+  in simulation).
+
+In the proofs the RAM wrappers are replaced by small models with the same
+read timing (``fv_ram_1r1w.sv``, ``fv_ram_sp.sv``), and the key store keeps
+8 words, which the proof's record limit stays below. The ring writer and
+merge proofs close by induction only with invariants that tie the unit's
+registers to the property model, in ``fv_ring_writer.sv`` and
+``fv_merge_pick.sv``. They must follow the unit when it changes.
