@@ -6,6 +6,7 @@ module fv_fifo #(
 ) (
     input logic              i_clk,
     input logic              i_rst_n,
+    input logic              i_flush,
     input logic              i_push,
     input logic [DATA_W-1:0] i_data,
     input logic              i_pop,
@@ -38,6 +39,7 @@ module fv_fifo #(
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_push (i_push),
       .i_data (data),
       .o_full (full),
@@ -62,6 +64,7 @@ module fv_fifo #(
   ) u_props (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_push (i_push),
       .i_data (i_data),
       .i_full (full),

@@ -5,6 +5,7 @@ bind skr_fifo skr_fifo_props #(
 ) u_fifo_props (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
+    .i_flush(i_flush),
     .i_push (i_push),
     .i_data (i_data),
     .i_full (o_full),

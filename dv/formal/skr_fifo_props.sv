@@ -6,6 +6,7 @@ module skr_fifo_props #(
 ) (
     input logic               i_clk,
     input logic               i_rst_n,
+    input logic               i_flush,
     input logic               i_push,
     input logic [  WIDTH-1:0] i_data,
     input logic               i_full,
@@ -20,24 +21,25 @@ module skr_fifo_props #(
   logic [COUNT_W-1:0] count_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) count_r <= '0;
+    if (!i_rst_n || i_flush) count_r <= '0;
     else count_r <= count_r + COUNT_W'(i_push) - COUNT_W'(i_pop);
   end
 
   // CHOSEN WORD
   // One pushed word is followed with the number of words ahead of it. Since the pick is
-  // free, every word and every occupancy at its push is covered.
+  // free, every word and every occupancy at its push is covered. A flush empties the
+  // FIFO over a push and a pop in the same clock, so the word is no longer followed.
   logic               follow_r;
   logic [COUNT_W-1:0] ahead_r;
   logic [  WIDTH-1:0] word_r;
   logic               start;
   logic               leave;
 
-  assign start = i_pick && i_push && !follow_r;
+  assign start = i_pick && i_push && !i_flush && !follow_r;
   assign leave = follow_r && i_pop && (ahead_r == '0);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       follow_r <= 1'b0;
       ahead_r  <= '0;
     end else if (start) begin
@@ -64,6 +66,7 @@ module skr_fifo_props #(
       assert (!follow_r || (ahead_r != '0) || (i_head == word_r));
       assert (!follow_r || (ahead_r < count_r));
       cover (i_full);
+      cover (i_flush && (count_r > COUNT_W'(1)));
       cover (leave && i_push);
       cover (follow_r && (ahead_r == COUNT_W'(DEPTH - 1)));
     end
