@@ -28,7 +28,9 @@ module fv_merge_pick
 
   // STAGING
   // Records are staged with consecutive indices from each pass start, before the merge.
+  // The key store position of record i is word i / 3 and lane i mod 3.
   stage_index_t       stage_index_r;
+  key_pos_t           stage_pos_r;
   logic         [3:0] stripes_r;
   logic               staged_r;  // a record has been staged in this pass
   logic               merging_r;  // the merge has started in this pass
@@ -36,12 +38,14 @@ module fv_merge_pick
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_pass_start) begin
       stage_index_r <= '0;
+      stage_pos_r   <= '0;
       stripes_r     <= '0;
       staged_r      <= 1'b0;
       merging_r     <= 1'b0;
     end else begin
       if (i_stage) begin
         stage_index_r <= stage_index_r + 1'b1;
+        stage_pos_r   <= key_next(stage_pos_r);
         staged_r      <= 1'b1;
         if (i_segment_open) stripes_r <= stripes_r + 1'b1;
       end
@@ -66,8 +70,9 @@ module fv_merge_pick
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_pass_start  (i_pass_start),
+      .i_merge_start (i_merge_start),
       .i_stage       (i_stage),
-      .i_stage_index (stage_index_r),
+      .i_stage_pos   (stage_pos_r),
       .i_stage_row   (i_stage_row),
       .i_segment_open(i_segment_open),
       .i_pick        (pick),
@@ -122,7 +127,6 @@ module fv_merge_pick
       .i_rst_n       (i_rst_n),
       .i_pass_start  (i_pass_start),
       .i_stage       (i_stage),
-      .i_stage_index (stage_index_r),
       .i_stage_row   (i_stage_row),
       .i_segment_open(i_segment_open),
       .i_pick        (pick),
@@ -202,35 +206,78 @@ module fv_merge_pick
 
   assign refreshing = u_heads.step1_r || u_heads.step2_r;
 
+  // The design keeps key store positions, word and lane, and these are their indices.
+  // They are taken without wrapping, so that no far position can alias a near one.
+  function automatic int position(input key_pos_t pos);
+    return KEY_LANES * int'(pos.word) + int'(pos.lane);
+  endfunction
+
+  stage_index_t head_index[MAX_SEGMENTS];
+  stage_index_t last_index[MAX_SEGMENTS];
+  stage_index_t sel_index;
+  stage_index_t sel_last;
+  logic         lanes_ok;
+
+  always_comb begin
+    lanes_ok = !refreshing || ((u_heads.sel_pos_r.lane < key_lane_t'(KEY_LANES)) &&
+        (u_heads.sel_last_r.lane < key_lane_t'(KEY_LANES)) &&
+        (position(u_heads.sel_pos_r) < MAX_RECORDS) &&
+        (position(u_heads.sel_last_r) < MAX_RECORDS));
+    for (int seg = 0; seg < MAX_SEGMENTS; seg++) begin
+      head_index[seg] = stage_index_t'(position(u_heads.head_pos_r[seg]));
+      last_index[seg] = stage_index_t'(position(u_heads.last_pos_r[seg]));
+      if (seg < int'(stripes_r))
+        lanes_ok &= (u_heads.head_pos_r[seg].lane < key_lane_t'(KEY_LANES)) &&
+            (u_heads.last_pos_r[seg].lane < key_lane_t'(KEY_LANES)) &&
+            (position(
+            u_heads.head_pos_r[seg]
+        ) < MAX_RECORDS) && (position(
+            u_heads.last_pos_r[seg]
+        ) < MAX_RECORDS);
+    end
+  end
+
+  assign sel_index = stage_index_t'(position(u_heads.sel_pos_r));
+  assign sel_last  = stage_index_t'(position(u_heads.sel_last_r));
+
+
   always_comb begin
     if (i_rst_n) begin
       // staging
+      assert (lanes_ok);
       assert (32'(stage_index_r) <= MAX_RECORDS);
       assert (32'(stripes_r) <= MAX_STRIPES);
       assert (staged_r == (stage_index_r != '0));
       assert (staged_r == (stripes_r != '0));
       assert (u_heads.seg_count_r == 7'(stripes_r));
       assert (u_props.stage_seen_r == staged_r);
+      assert (u_props.stage_index_r == stage_index_r);
       if (staged_r) begin
         assert (u_props.segment_r == segment_t'(stripes_r - 1'b1));
         assert (u_props.stage_row_r == staged_row_r[stage_index_r-1'b1]);
         assert (seg_first_r[0] == '0);
       end
+      assert (position(stage_pos_r) == int'(stage_index_r));
+      assert (stage_pos_r.lane < key_lane_t'(KEY_LANES));
       for (int k = 0; k < MAX_RECORDS; k++) begin
-        if (k < int'(stage_index_r)) assert (u_heads.u_keys.mem[k] == staged_row_r[k]);
+        if (k < int'(stage_index_r)) begin
+          if (k / KEY_LANES < int'(stage_pos_r.word) || merging_r)
+            assert (u_heads.u_keys.mem[k/KEY_LANES][DIM_W*(k%KEY_LANES)+:DIM_W] == staged_row_r[k]);
+            else assert (u_heads.fill_r[k%KEY_LANES] == staged_row_r[k]);
+        end
       end
       for (int seg = 0; seg < MAX_STRIPES; seg++) begin
         if (seg < int'(stripes_r)) begin
           assert (seg_first_r[seg] < stage_index_r);
           if (seg + 1 < int'(stripes_r)) assert (seg_first_r[seg] < seg_first_r[seg+1]);
-          assert (u_heads.last_index_r[seg] == seg_last(seg));
+          assert (last_index[seg] == seg_last(seg));
           for (int k = 0; k + 1 < MAX_RECORDS; k++) begin
             if ((k >= int'(seg_first_r[seg])) && (k < int'(seg_last(seg))))
               assert (staged_row_r[k] <= staged_row_r[k+1]);
           end
           if (u_heads.head_valid_r[seg]) begin
-            assert (u_heads.head_index_r[seg] >= seg_first_r[seg]);
-            assert (u_heads.head_index_r[seg] <= seg_last(seg));
+            assert (head_index[seg] >= seg_first_r[seg]);
+            assert (head_index[seg] <= seg_last(seg));
           end
         end
       end
@@ -242,7 +289,7 @@ module fv_merge_pick
         for (int seg = 0; seg < MAX_STRIPES; seg++) begin
           if (seg < int'(stripes_r)) begin
             assert (u_heads.head_valid_r[seg]);
-            assert (u_heads.head_index_r[seg] == seg_first_r[seg]);
+            assert (head_index[seg] == seg_first_r[seg]);
             assert (u_heads.head_row_r[seg] == staged_row_r[seg_first_r[seg]]);
           end
         end
@@ -253,8 +300,8 @@ module fv_merge_pick
   // Records of a segment below its bound have been picked.
   function automatic stage_index_t picked_bound(input int seg);
     if (refreshing && (int'(u_heads.sel_seg_r) == seg))
-      return u_heads.step1_r ? u_heads.sel_index_r : u_heads.sel_index_r + 1'b1;
-    if (u_heads.head_valid_r[seg]) return u_heads.head_index_r[seg];
+      return u_heads.step1_r ? sel_index : sel_index + 1'b1;
+    if (u_heads.head_valid_r[seg]) return head_index[seg];
     return seg_last(seg) + 1'b1;
   endfunction
 
@@ -268,24 +315,24 @@ module fv_merge_pick
         assert (u_tree.token_r == '0);
         assert (int'(u_heads.sel_seg_r) < int'(stripes_r));
         assert (u_heads.head_valid_r[u_heads.sel_seg_r]);
-        assert (u_heads.sel_last_r == seg_last(int'(u_heads.sel_seg_r)));
-        assert (u_heads.sel_index_r >= seg_first_r[u_heads.sel_seg_r]);
-        assert (u_heads.sel_index_r <= u_heads.sel_last_r);
+        assert (sel_last == seg_last(int'(u_heads.sel_seg_r)));
+        assert (sel_index >= seg_first_r[u_heads.sel_seg_r]);
+        assert (sel_index <= sel_last);
         assert (u_props.pick_segment_r == u_heads.sel_seg_r);
-        assert (u_props.pick_row_r == staged_row_r[u_heads.sel_index_r]);
+        assert (u_props.pick_row_r == staged_row_r[sel_index]);
       end
       if (u_heads.step1_r) begin
-        assert (u_heads.head_index_r[u_heads.sel_seg_r] == u_heads.sel_index_r);
-        assert (u_heads.head_row_r[u_heads.sel_seg_r] == staged_row_r[u_heads.sel_index_r]);
+        assert (head_index[u_heads.sel_seg_r] == sel_index);
+        assert (u_heads.head_row_r[u_heads.sel_seg_r] == staged_row_r[sel_index]);
       end
       if (u_heads.step2_r) begin
-        assert (u_heads.more_r == (u_heads.sel_index_r != u_heads.sel_last_r));
-        assert (u_heads.head_row_r[u_heads.sel_seg_r] == staged_row_r[u_heads.sel_index_r]);
+        assert (u_heads.more_r == (sel_index != sel_last));
+        assert (u_heads.head_row_r[u_heads.sel_seg_r] == staged_row_r[sel_index]);
         if (u_heads.more_r) begin
-          assert (u_heads.head_index_r[u_heads.sel_seg_r] == u_heads.sel_index_r + 1'b1);
-          assert (u_heads.u_keys.rdata_r == staged_row_r[u_heads.sel_index_r+1'b1]);
+          assert (head_index[u_heads.sel_seg_r] == sel_index + 1'b1);
+          assert (u_heads.key_row == staged_row_r[sel_index+1'b1]);
         end else begin
-          assert (u_heads.head_index_r[u_heads.sel_seg_r] == u_heads.sel_index_r);
+          assert (head_index[u_heads.sel_seg_r] == sel_index);
         end
       end
 
@@ -293,7 +340,7 @@ module fv_merge_pick
       for (int seg = 0; seg < MAX_STRIPES; seg++) begin
         if ((seg < int'(stripes_r)) && u_heads.head_valid_r[seg] &&
             !(refreshing && (int'(u_heads.sel_seg_r) == seg))) begin
-          assert (u_heads.head_row_r[seg] == staged_row_r[u_heads.head_index_r[seg]]);
+          assert (u_heads.head_row_r[seg] == staged_row_r[head_index[seg]]);
         end
       end
 
@@ -340,8 +387,7 @@ module fv_merge_pick
         for (int seg = 0; seg < MAX_STRIPES; seg++) begin
           if ((seg < int'(stripes_r)) && u_heads.head_valid_r[seg] &&
               !(u_heads.step2_r && !u_heads.more_r && (int'(u_heads.sel_seg_r) == seg)))
-            assert ({u_heads.head_row_r[seg], segment_t'(seg), u_heads.head_index_r[seg]} >
-                    u_props.last_r);
+            assert ({u_heads.head_row_r[seg], segment_t'(seg), head_index[seg]} > u_props.last_r);
         end
       end
     end

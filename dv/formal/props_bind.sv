@@ -115,7 +115,6 @@ bind skr_merge_heads skr_merge_heads_props u_merge_heads_props (
     .i_rst_n       (i_rst_n),
     .i_pass_start  (i_pass_start),
     .i_stage       (i_stage),
-    .i_stage_index (i_stage_index),
     .i_stage_row   (i_stage_row),
     .i_segment_open(i_segment_open),
     .i_pick        (i_pick),

@@ -6,7 +6,6 @@ module skr_merge_heads_props
     input logic i_rst_n,
     input logic i_pass_start,
     input logic i_stage,
-    input logic [STAGE_INDEX_W-1:0] i_stage_index,
     input dim_t i_stage_row,
     input logic i_segment_open,
     input logic i_pick,
@@ -37,22 +36,26 @@ module skr_merge_heads_props
   end
 
   // STAGING ORDER
-  // Rows of one segment arrive in order, which the sort relies on.
-  logic     stage_seen_r;
-  dim_t     stage_row_r;
-  segment_t segment_r;
-  segment_t stage_segment;
+  // Records of a pass are numbered from 0 as they are staged, and rows of one segment
+  // arrive in order, which the sort relies on.
+  logic         stage_seen_r;
+  dim_t         stage_row_r;
+  segment_t     segment_r;
+  segment_t     stage_segment;
+  stage_index_t stage_index_r;
 
   assign stage_segment = i_segment_open ? (stage_seen_r ? segment_r + 1'b1 : '0) : segment_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_pass_start) begin
-      stage_seen_r <= 1'b0;
-      segment_r    <= '0;
+      stage_seen_r  <= 1'b0;
+      segment_r     <= '0;
+      stage_index_r <= '0;
     end else if (i_stage) begin
-      stage_seen_r <= 1'b1;
-      segment_r    <= stage_segment;
-      stage_row_r  <= i_stage_row;
+      stage_seen_r  <= 1'b1;
+      segment_r     <= stage_segment;
+      stage_row_r   <= i_stage_row;
+      stage_index_r <= stage_index_r + 1'b1;
     end
   end
 
@@ -101,7 +104,7 @@ module skr_merge_heads_props
       picked_once_r <= 1'b0;
     end else if (i_choose && i_stage && !follow_r) begin
       follow_r <= 1'b1;
-      chosen_r <= '{row: i_stage_row, segment: stage_segment, index: i_stage_index};
+      chosen_r <= '{row: i_stage_row, segment: stage_segment, index: stage_index_r};
     end else if (chosen_pick) begin
       picked_once_r <= 1'b1;
     end
