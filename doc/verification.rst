@@ -358,8 +358,9 @@ as soon as the previous one has left.
      - properties
      - method, size
    * - ``skr_fifo``
-     - occupancy, ``o_full`` and ``o_empty`` exact, and a chosen word comes
-       out once, in order and unchanged
+     - occupancy, ``o_full`` and ``o_empty`` exact, a flush that empties the
+       FIFO over a push and a pop, and a chosen word that comes out once, in
+       order and unchanged unless a flush drops it
      - PDR, unbounded, with flops at depths 3 and 4 and the RAM store at
        depths 4 and 5, two free data bits
    * - ``skr_axi_wr_arb``
