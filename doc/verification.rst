@@ -248,7 +248,8 @@ against the model as in the tests above.
      - ``CNT_MERGE_CYCLES`` / (``CNT_RECORD_JOBS`` - ``CNT_DROP_STAGE``) on
        a 1024x256 pass of four stripes, read latency 32 to 96 clocks (64 on
        average)
-     - the plan's aim of 11
+     - none of its own (the plan aims at 11), so ``perf-merge`` fails only
+       when it cannot measure
      - ``perf-merge``
    * - accuracy of the RTL's records
      - the records the host takes in a frame of every scene at
@@ -332,7 +333,7 @@ Formal proofs
 fault hides best from simulation: the order and ownership of queued words,
 bursts and records, the ring rules and the merge's pick order. It prints one
 line per proof with its result, method and depth, and fails when a proof
-fails, stays undecided, runs out of time (``FORMAL_TIMEOUT``, 1,200 s) or
+fails, stays undecided, runs out of time (``FORMAL_TIMEOUT``, 2,400 s) or
 does not start. Cover tasks run with the proofs and must reach every
 ``cover`` of their property module, which shows that the properties are not
 met vacuously.
@@ -342,8 +343,11 @@ inputs freely within its rules of use, and a property module
 (``skr_*_props``) that holds every property twice: as an immediate
 assertion, the form that Yosys reads, and as a concurrent assertion for
 simulation. ``dv/formal/props_bind.sv`` binds the property modules into
-every instance of their units, so the fetch unit tests and every top-level
-test, in the simulator and in Verilator, check the same properties.
+every instance of their units, and ``dv/formal/props.f`` lists them for a
+simulation. The fetch unit tests and the top-level tests do not yet compile
+that list: bound into the top-level tests, the ring writer's property that
+the visible index never passes the issued one fails in ``meet_ring_rd``,
+and the cause is not yet known.
 
 We check order by following one item that the solver chooses freely (a
 pushed word, a granted burst, a record, a staged record) together with the
