@@ -594,9 +594,8 @@ module tb_skr_desc;
     end
   endtask
 
-  // A reset among jobs in flight, then jobs that must come out whole.
-  task automatic run_reset(string scene);
-    bit ok;
+  // Jobs of a scene under stalls, left running until several are in flight.
+  task automatic start_jobs_in_flight(string scene, output bit ok);
     load_scene(scene, ok);
     if (!ok) return;
     frame_w = dim_t'(scene_w);
@@ -609,6 +608,13 @@ module tb_skr_desc;
     latency_max = 8;
     add_random_jobs(6);
     repeat (200 + $urandom_range(150, 0)) @(posedge clk);
+  endtask
+
+  // A reset among jobs in flight, then jobs that must come out whole.
+  task automatic run_reset(string scene);
+    bit ok;
+    start_jobs_in_flight(scene, ok);
+    if (!ok) return;
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     jobs.delete();
@@ -628,18 +634,8 @@ module tb_skr_desc;
   task automatic run_flush(string scene);
     bit ok;
     bit busy;
-    load_scene(scene, ok);
+    start_jobs_in_flight(scene, ok);
     if (!ok) return;
-    frame_w = dim_t'(scene_w);
-    frame_h = dim_t'(scene_h);
-    win_stall_percent = 15;
-    rec_stall_percent = 40;
-    rec_burst_permille = 5;
-    job_gap_percent = 0;
-    latency_min = 1;
-    latency_max = 8;
-    add_random_jobs(6);
-    repeat (200 + $urandom_range(150, 0)) @(posedge clk);
     busy = !idle;
     flush <= 1'b1;
     @(posedge clk);
