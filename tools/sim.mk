@@ -22,3 +22,16 @@ sim_param = -G$(1)=$(2)
 # to sim_run instead are compiled on every run. A design with DPI imports is
 # never kept in the cache.
 sim_dpi_lib = -sv_lib $(1)
+
+# GATE LEVEL
+# The platform's behavioural cell models, RVT only, with the empty models of
+# the tap, fill and decap cells. Their specify blocks are left out, so a
+# netlist runs with zero delays and its flops start unknown.
+SIM_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+SIM_CELL_MODELS = $(sort $(wildcard $(SIM_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(SIM_CELL_DIR)/empty.v
+# $(call sim_netlist) goes with the sources of a netlist run.
+sim_netlist = -nospecify $(SIM_CELL_MODELS)
+# $(call sim_threads,N) lets one run simulate on N threads.
+sim_threads = --threads $(1)
+# $(call sim_extra_top,MODULE) adds a second root, such as a module that reports at the end.
+sim_extra_top = --top $(1)
