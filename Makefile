@@ -5,13 +5,14 @@ BUILD ?= $(ROOT)/build
 export ROOT BUILD
 
 .DEFAULT_GOAL := help
-.PHONY: help lint test elab perf synth synth-unit mutants coverage scenes check-scales accuracy formal clean
+.PHONY: help lint test elab perf synth synth-unit gate mutants coverage scenes check-scales accuracy formal clean
 
 help:
 	@echo "make lint elab test   checks run on every change"
 	@echo "make coverage         line, branch and cover point figures of the Verilator runs"
 	@echo "make perf             filter bank, keypoint and merge figures on 1024x256 passes"
 	@echo "make synth-unit       synthesis and timing of the filter bank and detector"
+	@echo "make gate             netlist of make synth: one frame test, and reset from unknown state"
 	@echo "make mutants          one-line RTL faults against their tests"
 	@echo "make check-scales     model scale images against SciPy"
 	@echo "make formal           unit proofs, one line each with its result and depth"
@@ -34,6 +35,7 @@ include dv/unit/window/window.mk
 include dv/unit/select/select.mk
 include dv/unit/merge/merge.mk
 include dv/dv.mk
+include dv/gate/gate.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
