@@ -427,3 +427,70 @@ read timing (``fv_ram_1r1w.sv``, ``fv_ram_sp.sv``), and the key store keeps
 merge proofs close by induction only with invariants that tie the unit's
 registers to the property model, in ``fv_ring_writer.sv`` and
 ``fv_merge_pick.sv``. They must follow the unit when it changes.
+
+Gate level
+----------
+
+``make gate`` runs the netlist of ``make synth`` in the simulator, with the
+platform's behavioural cell models (their timing left out, so every cell has
+zero delay) and our own models of the RAM macros from ``rtl/macros``. The
+netlist is synthesized with ``DESC_EN`` and ``BUDGET_EN`` set. Its top is
+renamed and placed in a shell that carries the engine's name, ports and
+parameters (``dv/gate/skr_sift_netlist_wrap.sv``), so the testbenches
+instantiate it as they do the RTL, and the shell refuses any other build.
+Every flop of the netlist starts unknown, and nothing is initialized.
+
+The assertions inside the RTL and the cover points that the Verilator builds
+bind into it do not exist in a netlist, so they are left out of these runs.
+The checks at the ports remain: the scoreboard, the AXI protocol checker and
+the counter checks of the top-level testbench, and the reset testbench below.
+
+``make gate`` runs the first three targets below and fails when
+``build/syn/top/skr_sift.v`` is missing, so ``make synth`` comes first.
+
+- ``gate-top`` runs the top-level tests named in ``GATE_TESTS`` (``regs``
+  and ``frame_checker_64x64`` unless set) against the C model, as
+  ``test-top`` runs them but always from unknown flops. Tests that need another
+  build (``TOP_PARAMS``) cannot run on this netlist. Each run prints the
+  clocks it simulated, and a run that takes longer than ``GATE_TIMEOUT``
+  (3,600 s) is ended and fails.
+- ``gate-xreset`` runs ``dv/gate/tb_skr_xreset.sv``. It holds reset for 8
+  clocks, releases it and checks the control outputs at every falling edge,
+  from the first rising edge in reset to 256 clocks after the release. An
+  output that is unknown or floating fails, and so does a value other than
+  those in the table below. Every input is known. The APB is idle apart from
+  a read of ``ID`` whose setup phase falls in the first clock after the
+  release, and which must complete in its first access phase with the ID
+  value. The AXI subordinate is idle with its ready outputs low, so a valid
+  that is held keeps the value it starts with.
+- ``gate-xreset-planted`` checks the reset testbench itself. It copies the
+  netlist into the build folder with the reset of one control flop removed
+  (``GATE_PLANT_FLOP``, the write arbiter's ``awvalid_r`` unless set) and
+  passes only when ``gate-xreset`` fails on the copy with that flop's output
+  (``GATE_PLANT_OUTPUT``) unknown. ``dv/gate/plant_reset_fault.py`` removes
+  the reset by tying each reset input of the gates that feed only that flop
+  to its inactive value.
+- ``gate-xreset-rtl`` runs the reset testbench on the RTL. It is not part
+  of ``make gate``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - in reset
+     - after the release
+   * - ``o_axi_arvalid``, ``o_axi_awvalid``, ``o_axi_wvalid``
+     - 0
+     - 0, since no frame is started
+   * - ``o_axi_rready``, ``o_axi_bready``
+     - 0
+     - 1
+   * - ``o_pready``
+     - 0
+     - 1
+   * - ``o_pslverr``
+     - known
+     - known
+   * - ``o_irq``
+     - 0
+     - 0

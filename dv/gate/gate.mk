@@ -6,7 +6,7 @@
 # builds are not part of these runs.
 GATE_BUILD := $(BUILD)/gate
 GATE_NETLIST ?= $(BUILD)/syn/top/skr_sift.v
-GATE_TESTS ?= frame_checker_64x64
+GATE_TESTS ?= regs frame_checker_64x64
 GATE_THREADS ?= 3
 GATE_TIMEOUT ?= 3600
 GATE_LIST := $(ROOT)/dv/gate/gate.f
@@ -14,7 +14,7 @@ GATE_RENAMED := $(GATE_BUILD)/skr_sift_netlist.v
 
 .PHONY: gate gate-top gate-xreset gate-xreset-rtl gate-xreset-planted gate-force
 
-gate: gate-xreset gate-top
+gate: gate-xreset gate-xreset-planted gate-top
 
 gate-top: $(GATE_TESTS:%=$(GATE_BUILD)/top_%.result)
 	@$(call top_summary,$^,gate-top)
