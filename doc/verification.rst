@@ -445,8 +445,10 @@ bind into it do not exist in a netlist, so they are left out of these runs.
 The checks at the ports remain: the scoreboard, the AXI protocol checker and
 the counter checks of the top-level testbench, and the reset testbench below.
 
-``make gate`` runs the first three targets below and fails when
-``build/syn/top/skr_sift.v`` is missing, so ``make synth`` comes first.
+``make gate`` runs the first three targets below. Each of them fails when
+``build/syn/top/skr_sift.v`` is missing or was synthesized from RTL other
+than the work tree's (synthesis keeps a copy of the sources it read), so
+``make synth`` comes first.
 
 - ``gate-top`` runs the top-level tests named in ``GATE_TESTS`` (``regs``
   and ``frame_checker_64x64`` unless set) against the C model, as

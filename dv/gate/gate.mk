@@ -12,7 +12,7 @@ GATE_TIMEOUT ?= 3600
 GATE_LIST := $(ROOT)/dv/gate/gate.f
 GATE_RENAMED := $(GATE_BUILD)/skr_sift_netlist.v
 
-.PHONY: gate gate-top gate-xreset gate-xreset-rtl gate-xreset-planted gate-force
+.PHONY: gate gate-top gate-xreset gate-xreset-rtl gate-xreset-planted gate-current gate-force
 
 gate: gate-xreset gate-xreset-planted gate-top
 
@@ -34,18 +34,29 @@ GATE_PLANT_FLOP ?= u_wr_arb\.awvalid_r\$$
 GATE_PLANT_OUTPUT ?= o_axi_awvalid
 GATE_PLANT_DIR := $(GATE_BUILD)/planted
 
-gate-xreset-planted: $(GATE_NETLIST)
+gate-xreset-planted: $(GATE_NETLIST) gate-current
 	@mkdir -p $(GATE_PLANT_DIR)
 	@python3 $(ROOT)/dv/gate/plant_reset_fault.py $(GATE_NETLIST) $(GATE_PLANT_DIR)/netlist.v \
 	  --flop '$(GATE_PLANT_FLOP)' | tee $(GATE_PLANT_DIR)/plant.txt
 	@$(MAKE) --no-print-directory gate-xreset GATE_BUILD=$(GATE_PLANT_DIR) \
-	  GATE_NETLIST=$(GATE_PLANT_DIR)/netlist.v > $(GATE_PLANT_DIR)/run.txt 2>&1; status=$$?; \
+	  GATE_NETLIST=$(GATE_PLANT_DIR)/netlist.v GATE_SOURCES=$(GATE_SOURCES) > $(GATE_PLANT_DIR)/run.txt 2>&1; status=$$?; \
 	  cat $(GATE_PLANT_DIR)/run.txt; \
 	  if [ $$status -ne 0 ] && grep -q '^xreset: $(GATE_PLANT_OUTPUT) unknown on' $(GATE_PLANT_DIR)/xreset.log; then \
 	    echo "gate-xreset-planted: the fault is caught"; \
 	  else echo "gate-xreset-planted: FAILED, the fault is not caught"; exit 1; fi
 
-$(GATE_RENAMED): $(GATE_NETLIST)
+# A netlist whose copied sources differ from the RTL of the work tree is out
+# of date, and every run refuses it.
+GATE_SOURCES := $(dir $(GATE_NETLIST))rtl
+gate_rtl_files = $(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*\#' -e '^[[:space:]]*//' $(ROOT)/rtl/skr_sift.f)
+
+gate-current: $(GATE_NETLIST)
+	@stale=0; for file in $(gate_rtl_files); do \
+	  cmp -s $(ROOT)/rtl/$$file $(GATE_SOURCES)/$$(basename $$file) || { echo "gate: $$file differs from the synthesized copy"; stale=1; }; \
+	done; \
+	if [ $$stale -ne 0 ]; then echo "gate: FAILED, the netlist is out of date (run make synth)"; exit 1; fi
+
+$(GATE_RENAMED): $(GATE_NETLIST) gate-current
 	@mkdir -p $(@D)
 	@sed -e 's/^\(\s*module\s\+\)skr_sift\b/\1skr_sift_netlist/' $< > $@.tmp
 	@count=$$(grep -c '^\s*module\s\+skr_sift_netlist\b' $@.tmp); \
