@@ -73,6 +73,7 @@ gate_run = timeout $(GATE_TIMEOUT) $(call sim_run,$(1),$(2),$(3),$(TOP_SEED),$(4
 gate_netlist_sources = $(GATE_RENAMED) $(call sim_netlist) $(call sim_threads,$(GATE_THREADS))
 
 $(GATE_BUILD)/top_%.result: $(GATE_RENAMED) $(MODEL_LIB) gate-force
+	@if [ -n "$(TOP_PARAMS.$*)" ]; then echo "FAIL gate $*: it needs the build $(TOP_PARAMS.$*)" | tee $@; exit 1; fi
 	@start=$$(date +%s); status=0; \
 	$(call gate_run,$(GATE_LIST) $(ROOT)/rtl/macros/macros.f $(ROOT)/dv/tb/tb.f,$(ROOT)/dv/gate/skr_gate_clocks.sv \
 	  $(call sim_extra_top,skr_gate_clocks) $(gate_netlist_sources) $(call sim_timescale,1ns/1ps) $(MODEL_SIM_LIB),tb_skr_sift,$(call top_plusargs,$*),$(GATE_BUILD)/top_$*.log) \
