@@ -452,10 +452,10 @@ than the work tree's (synthesis keeps a copy of the sources it read), so
 
 - ``gate-top`` runs the top-level tests named in ``GATE_TESTS`` (``regs``
   and ``frame_checker_64x64`` unless set) against the C model, as
-  ``test-top`` runs them but always from unknown flops. Tests that need another
-  build (``TOP_PARAMS``) cannot run on this netlist. Each run prints the
-  clocks it simulated, and a run that takes longer than ``GATE_TIMEOUT``
-  (3,600 s) is ended and fails.
+  ``test-top`` runs them but always from unknown flops. Tests that need
+  another build (``TOP_PARAMS``) are refused. Each run prints the clocks it
+  simulated, and a run that takes longer than ``GATE_TIMEOUT`` (3,600 s) is
+  ended and fails.
 - ``gate-xreset`` runs ``dv/gate/tb_skr_xreset.sv``. It holds reset for 8
   clocks, releases it and checks the control outputs at every falling edge,
   from the first rising edge in reset to 256 clocks after the release. An
