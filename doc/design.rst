@@ -408,10 +408,12 @@ in candidate order (``o_res_valid``, ``i_res_ready``, ``o_res``), with
 ``o_idle``. A result carries the outcome (0 accepted, 1 contrast, 2 edge, 3
 singular, 4 unstable), the detected level and a ``keypoint_t``, whose fields
 are defined for the first three outcomes. One fit enters its 28-stage
-pipeline a clock, and a relocated candidate's second fit enters the clock
-after its first fit leaves, holding the input for that clock. Up to 64
-candidates can be inside, and later results wait behind a relocated one.
-``i_contrast`` and ``i_edge_ratio`` must hold while a candidate is inside.
+pipeline a clock. The move and the level range test of a finished fit are
+registered before the relocation is decided, so a relocated candidate's
+second fit enters two clocks after its first fit leaves, holding the input
+for that clock. Up to 64 candidates can be inside, and later results wait
+behind a relocated one. ``i_contrast`` and ``i_edge_ratio`` must hold while
+a candidate is inside.
 
 ``skr_recip`` (13 clocks), ``skr_rsqrt`` (17 clocks) and the CORDIC pair
 ``skr_cordic_vector`` and ``skr_cordic_rotate`` (15 clocks, ``LANES``

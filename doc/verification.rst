@@ -89,7 +89,8 @@ are not in the build yet.
    * - ``test-recip``, ``test-refine``
      - the reciprocal and every refiner outcome and field exactly against
        the model, zero and near-singular Hessians, relocation in each axis,
-       unstable fits, both sides of the contrast and edge limits
+       a run of back-to-back relocations, unstable fits, both sides of the
+       contrast and edge limits
    * - ``test-arith``
      - both CORDIC modes and the reciprocal square root exactly against the
        model over their whole input ranges

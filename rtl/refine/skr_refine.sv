@@ -54,10 +54,13 @@ module skr_refine
   end
 
   // SNAPSHOT STORE
-  // A snapshot is read as its first fit leaves, FIT_LATENCY + 1 clocks after acceptance,
-  // so fewer entries than slots suffice and the store is addressed by the low slot bits.
-  logic fit_reissue;
-  fit_tag_t fit_tag;
+  // A snapshot is read SNAPSHOT_AGE clocks after acceptance, one clock after its first
+  // fit leaves, so fewer entries than slots suffice and the store is addressed by the
+  // low slot bits.
+  localparam int unsigned SNAPSHOT_AGE = FIT_LATENCY + 2;
+
+  logic relocate_r;  // first fit that moves within the level range
+  fit_tag_t fitted_tag_r;
   dog_box_t stored_box;
   logic [BOX_W-1:0] stored_bits;
 
@@ -67,8 +70,8 @@ module skr_refine
   ) u_snapshots (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_rd_en  (fit_reissue),
-      .i_rd_addr(fit_tag.slot[SNAPSHOT_ADDR_W-1:0]),
+      .i_rd_en  (relocate_r),
+      .i_rd_addr(fitted_tag_r.slot[SNAPSHOT_ADDR_W-1:0]),
       .o_rd_data(stored_bits),
       .i_wr_en  (accept),
       .i_wr_addr(tail_r[SNAPSHOT_ADDR_W-1:0]),
@@ -78,7 +81,7 @@ module skr_refine
   assign stored_box = dog_box_t'(stored_bits);
 
   // ISSUE
-  // A second fit takes the clock after its first fit leaves, and new candidates wait for it.
+  // A second fit takes the clock after its snapshot read, and new candidates wait for it.
   stencil_t issue_stencil;
   fit_tag_t issue_tag;
   logic issue_valid_r;
@@ -148,10 +151,19 @@ module skr_refine
   end
 
   // RELOCATION
-  // The second fit is issued as soon as the first fit leaves, ahead of its response.
+  // The move and the level range test are registered before the decision, which
+  // keeps the fit's offsets off the wide snapshot read enable. The snapshot read and
+  // the second fit therefore follow the first fit by two clocks.
+  fit_tag_t fit_tag;
   move_vec_t fit_step;
   logic signed [3:0] fit_new_level;
   logic fit_in_range;
+  logic fitted_valid_r;
+  logic fitted_singular_r;
+  logic fitted_edge_r;
+  move_vec_t fitted_step_r;
+  offset_t [AXES-1:0] fitted_offset_r;
+  grad_t [AXES-1:0] fitted_grad_r;
   fit_tag_t resp_tag;
 
   always_comb begin
@@ -161,22 +173,40 @@ module skr_refine
   assign fit_tag = tag_delay_r[FIT_LATENCY-1];
   assign fit_new_level = $signed({2'b00, fit_tag.level}) + 4'(fit_step[AXIS_S]);
   assign fit_in_range = (fit_new_level >= 4'sd1) && (fit_new_level <= 4'sd3);
-  assign fit_reissue = fit_valid && !fit_tag.second && !fit_singular && (fit_step != '0) && fit_in_range;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      fitted_valid_r <= 1'b0;
+      relocate_r     <= 1'b0;
+    end else begin
+      fitted_valid_r <= fit_valid;
+      relocate_r     <= fit_valid && !fit_tag.second && !fit_singular && (fit_step != '0) && fit_in_range;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fitted_tag_r      <= fit_tag;
+    fitted_singular_r <= fit_singular;
+    fitted_edge_r     <= fit_edge;
+    fitted_step_r     <= fit_step;
+    fitted_offset_r   <= fit_offset;
+    fitted_grad_r     <= fit_grad;
+  end
 
   always_comb begin
-    resp_tag = fit_tag;
-    resp_tag.reissued = fit_reissue;
+    resp_tag = fitted_tag_r;
+    resp_tag.reissued = relocate_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) reissue_r <= 1'b0;
-    else reissue_r <= fit_reissue;
+    else reissue_r <= relocate_r;
   end
 
   always_ff @(posedge i_clk) begin
-    reissue_tag_r        <= fit_tag;
+    reissue_tag_r        <= fitted_tag_r;
     reissue_tag_r.second <= 1'b1;
-    reissue_tag_r.move   <= fit_step;
+    reissue_tag_r.move   <= fitted_step_r;
   end
 
   // RESPONSE
@@ -200,12 +230,12 @@ module skr_refine
       .i_rst_n   (i_rst_n),
       .i_flush   (i_flush),
       .i_contrast(i_contrast),
-      .i_valid   (fit_valid),
+      .i_valid   (fitted_valid_r),
       .i_tag     (resp_tag),
-      .i_singular(fit_singular),
-      .i_edge    (fit_edge),
-      .i_offset  (fit_offset),
-      .i_grad    (fit_grad),
+      .i_singular(fitted_singular_r),
+      .i_edge    (fitted_edge_r),
+      .i_offset  (fitted_offset_r),
+      .i_grad    (fitted_grad_r),
       .o_valid   (exit_valid),
       .o_tag     (exit_tag),
       .o_singular(exit_singular),
@@ -397,16 +427,16 @@ module skr_refine
 
   a_single_reissue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      fit_reissue |-> !fit_tag.second)
+      relocate_r |-> fitted_valid_r && !fitted_tag_r.second)
   else $error("skr_refine: candidate relocated twice");
 
-  if (FIT_LATENCY + 1 >= SNAPSHOT_DEPTH) begin : g_snapshot_depth
+  if (SNAPSHOT_AGE >= SNAPSHOT_DEPTH) begin : g_snapshot_depth
     $error("skr_refine: snapshot store shallower than the fit");
   end
 
   a_snapshot_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      fit_reissue |-> SLOT_W'(tail_r - fit_tag.slot) < SLOT_W'(SNAPSHOT_DEPTH))
+      relocate_r |-> SLOT_W'(tail_r - fitted_tag_r.slot) < SLOT_W'(SNAPSHOT_DEPTH))
   else $error("skr_refine: snapshot overwritten before its second fit");
 
   a_first_fit_tag :

@@ -779,6 +779,13 @@ module tb_skr_refine;
     directed_half(rand_range(0, 2), -1);
   endtask
 
+  // Every candidate moves within the level range, so second fits are decided back to back.
+  task automatic build_moves(int total);
+    for (int index = 0; index < total; index++) begin
+      directed_move(rand_range(0, 2), $urandom_range(1) ? 1 : -1, 2);
+    end
+  endtask
+
   // DRIVER
   task automatic drive_phase(int max_clocks);
     expect_t entry;
@@ -925,7 +932,8 @@ module tb_skr_refine;
   endtask
 
   // PHASES
-  task automatic run_phase(int contrast_value, int edge_value, int gaps, int stalls, int total);
+  task automatic run_phase(int contrast_value, int edge_value, int gaps, int stalls, int total,
+                           bit moves_only = 1'b0);
     int drain;
     longint unsigned start_cycle;
     longint unsigned start_accepts;
@@ -935,7 +943,8 @@ module tb_skr_refine;
     edge_ratio = 8'(edge_value);
     gap_percent = gaps;
     stall_percent = stalls;
-    build_phase(total);
+    if (moves_only) build_moves(total);
+    else build_phase(total);
     relocated = 0;
     foreach (pending[index]) if (pending[index].fields[F_RELOCATED] != 0) relocated++;
     start_cycle = cycle;
@@ -956,6 +965,14 @@ module tb_skr_refine;
     if (gaps == 0 && stalls == 0 && held_clocks - start_held > longint'(relocated)) begin
       failed++;
       $display("FAIL %0d held clocks for %0d relocations", held_clocks - start_held, relocated);
+    end
+
+    // Every second fit decided before the last acceptance holds the input for one clock,
+    // and at most one per slot is decided after it.
+    if (moves_only && held_clocks - start_held + NUM_SLOTS < longint'(relocated)) begin
+      failed++;
+      $display("FAIL %0d held clocks for %0d back-to-back relocations", held_clocks - start_held,
+               relocated);
     end
     repeat (3) @(posedge clk);
   endtask
@@ -1076,6 +1093,7 @@ module tb_skr_refine;
       run_phase(PHASE_CONTRAST[phase], PHASE_EDGE[phase], PHASE_GAPS[phase], PHASE_STALLS[phase],
                 count / NUM_PHASES);
     end
+    run_phase(655, 160, 0, 0, 4 * NUM_SLOTS, 1'b1);
     flush_phase();
     reset_phase();
     $display("latency from acceptance to result: %0d to %0d clocks", latency_min, latency_max);
