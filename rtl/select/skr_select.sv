@@ -35,6 +35,14 @@ module skr_select
     return (slot == LAST_SLOT) ? '0 : slot + 1'b1;
   endfunction
 
+  // A two-bit slot number can name a fourth slot that does not exist, so
+  // slots are picked by compare and the missing one reads as zero.
+  function automatic logic [ROW_SLOTS-1:0] slot_hot(input row_slot_t slot);
+    for (int unsigned index = 0; index < ROW_SLOTS; index++) begin
+      slot_hot[index] = (slot == ROW_SLOT_W'(index));
+    end
+  endfunction
+
   // SETTINGS
   budget_t budget_r;
   logic    budget_on_r;
@@ -72,19 +80,26 @@ module skr_select
   row_slot_t                 rel_slot_r;
   logic                      rel_started_r;
   row_t                      rows_done_r;
+  logic      [ROW_SLOTS-1:0] alloc_hot;
+  logic      [ROW_SLOTS-1:0] fill_hot;
+  logic      [ROW_SLOTS-1:0] rel_hot;
+
+  assign alloc_hot = slot_hot(alloc_slot_r);
+  assign fill_hot  = slot_hot(fill_slot_r);
+  assign rel_hot   = slot_hot(rel_slot_r);
 
   // STAGE 1
   // A stripe end applies after the keypoint that waits here, since that keypoint
   // was taken before it.
-  tile_row_t                 s1_tile_row;
-  logic                      s1_new_row;
-  logic                      s1_go;
-  logic                      end_now;
-  stage_t                    s1_stage;
+  tile_row_t s1_tile_row;
+  logic      s1_new_row;
+  logic      s1_go;
+  logic      end_now;
+  stage_t    s1_stage;
 
   assign s1_tile_row = s1_kp_r.y_det[DIM_W-1:TILE_Y_W];
   assign s1_new_row = !fill_open_r || (s1_tile_row != fill_row_r);
-  assign s1_go = s1_valid_r && advance && (!s1_new_row || !budget_on_r || !occupied_r[alloc_slot_r]);
+  assign s1_go = s1_valid_r && advance && (!s1_new_row || !budget_on_r || !(|(occupied_r & alloc_hot)));
   assign o_acc_ready = !s1_valid_r || s1_go;
   assign take = i_acc_valid && o_acc_ready;
   assign end_now = (i_stripe_end && !take && !(s1_valid_r && !s1_go)) || (s1_go && s1_end_r);
@@ -235,7 +250,7 @@ module skr_select
   end
 
   assign alloc = s1_go && s1_new_row;
-  assign rel_go = occupied_r[rel_slot_r] && done_r[rel_slot_r] && !pending[rel_slot_r];
+  assign rel_go = |(occupied_r & done_r & ~pending & rel_hot);
   assign rel_free = rel_go && rel_empty;
 
   always_ff @(posedge i_clk) begin
@@ -435,15 +450,23 @@ module skr_select
   // than the clock in which its last store read returns data, so that clock
   // takes the row from a register of its own.
   tile_row_t rd_data_row_r;
+  tile_row_t rel_row;
+
+  always_comb begin
+    rel_row = '0;
+    for (int unsigned slot = 0; slot < ROW_SLOTS; slot++) begin
+      if (rel_slot_r == ROW_SLOT_W'(slot)) rel_row = tile_row_r[slot];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    if (rd_en_r) rd_data_row_r <= tile_row_r[rel_slot_r];
+    if (rd_en_r) rd_data_row_r <= rel_row;
   end
 
   always_comb begin
     if (!out_empty) o_oldest_row = o_kept.y_det[DIM_W-1:TILE_Y_W];
     else if (rd_data_valid_r) o_oldest_row = rd_data_row_r;
-    else if (occupied_r[rel_slot_r]) o_oldest_row = tile_row_r[rel_slot_r];
+    else if (|(occupied_r & rel_hot)) o_oldest_row = rel_row;
     else if (s3_valid_r) o_oldest_row = s3_r.kp.y_det[DIM_W-1:TILE_Y_W];
     else if (s2_valid_r) o_oldest_row = s2_r.kp.y_det[DIM_W-1:TILE_Y_W];
     else o_oldest_row = s1_tile_row;
@@ -513,13 +536,18 @@ module skr_select
 
   a_join_held_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      s1_go && !s1_new_row && budget_on_r |-> occupied_r[fill_slot_r] && !done_r[fill_slot_r])
+      s1_go && !s1_new_row && budget_on_r |-> |(occupied_r & ~done_r & fill_hot))
   else $error("skr_select: keypoint for a tile row already complete");
 
   a_ring_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      alloc && budget_on_r |-> !occupied_r[alloc_slot_r])
+      alloc && budget_on_r |-> !(|(occupied_r & alloc_hot)))
   else $error("skr_select: row slot taken while in use");
+
+  a_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (alloc_slot_r <= LAST_SLOT) && (rel_slot_r <= LAST_SLOT) && (fill_slot_r <= LAST_SLOT))
+  else $error("skr_select: row slot pointer out of range");
 `endif
 
 endmodule

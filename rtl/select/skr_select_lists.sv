@@ -37,11 +37,36 @@ module skr_select_lists
 
   typedef logic [KEY_W-1:0] key_t;
 
-  count_t count_r[ROW_SLOTS][STRIPE_TILES];
-  order_t list_r[ROW_SLOTS][STRIPE_TILES][MAX_ENTRIES];
-  tile_col_t col_r[ROW_SLOTS][STRIPE_TILES];
+  count_t    count_r    [   ROW_SLOTS] [STRIPE_TILES];
+  order_t    head       [   ROW_SLOTS] [STRIPE_TILES];  // first entry of each list
+  tile_col_t tile_col   [   ROW_SLOTS] [STRIPE_TILES];
 
-  assign o_query_count = count_r[i_query_slot][i_query_tile];
+  // SLOT SELECTION
+  // Row slots are picked by compare, because a two-bit slot number can name a
+  // fourth slot that does not exist. Slot pointers never take that value.
+  count_t    query_count[STRIPE_TILES];
+  count_t    rel_count  [STRIPE_TILES];
+  order_t    rel_head   [STRIPE_TILES];
+  tile_col_t rel_col    [STRIPE_TILES];
+
+  always_comb begin
+    for (int unsigned tile = 0; tile < STRIPE_TILES; tile++) begin
+      query_count[tile] = '0;
+      rel_count[tile] = '0;
+      rel_head[tile] = '0;
+      rel_col[tile] = '0;
+      for (int unsigned slot = 0; slot < ROW_SLOTS; slot++) begin
+        if (i_query_slot == ROW_SLOT_W'(slot)) query_count[tile] = count_r[slot][tile];
+        if (i_rel_slot == ROW_SLOT_W'(slot)) begin
+          rel_count[tile] = count_r[slot][tile];
+          rel_head[tile]  = head[slot][tile];
+          rel_col[tile]   = tile_col[slot][tile];
+        end
+      end
+    end
+  end
+
+  assign o_query_count = query_count[i_query_tile];
 
   // MERGE TREE
   // Tiles of one tile row never share a column, so the detected row and the
@@ -54,8 +79,8 @@ module skr_select_lists
 
   always_comb begin
     for (int unsigned tile = 0; tile < STRIPE_TILES; tile++) begin
-      if (count_r[i_rel_slot][tile] == '0) key[tile] = '1;
-      else key[tile] = {1'b0, list_r[i_rel_slot][tile][0].y, col_r[i_rel_slot][tile]};
+      if (rel_count[tile] == '0) key[tile] = '1;
+      else key[tile] = {1'b0, rel_head[tile].y, rel_col[tile]};
       tree_key[0][tile]  = key[tile];
       tree_tile[0][tile] = TILE_IDX_W'(tile);
     end
@@ -80,7 +105,7 @@ module skr_select_lists
   assign o_rel_empty = tree_key[TREE_LEVELS][0][KEY_W-1];
   assign rel_pop = LISTS_EN && i_rel_en && !o_rel_empty;
   assign o_rel_valid = rel_pop;
-  assign o_rel_addr = {i_rel_slot, rel_tile, list_r[i_rel_slot][rel_tile][0].entry};
+  assign o_rel_addr = {i_rel_slot, rel_tile, rel_head[rel_tile].entry};
 
   // COUNTS
   always_ff @(posedge i_clk) begin
@@ -111,13 +136,15 @@ module skr_select_lists
   if (LISTS_EN) begin : g_lists
     for (genvar slot = 0; slot < ROW_SLOTS; slot++) begin : g_slot
       for (genvar tile = 0; tile < STRIPE_TILES; tile++) begin : g_tile
-        logic                     insert;
-        logic                     pop;
-        logic   [MAX_ENTRIES-1:0] at_evicted;
-        logic   [MAX_ENTRIES-1:0] after_evicted;
-        count_t                   last;
-        order_t                   new_order;
-        logic                     seen;
+        order_t                      list_r        [MAX_ENTRIES];
+        tile_col_t                   col_r;
+        logic                        insert;
+        logic                        pop;
+        logic      [MAX_ENTRIES-1:0] at_evicted;
+        logic      [MAX_ENTRIES-1:0] after_evicted;
+        count_t                      last;
+        order_t                      new_order;
+        logic                        seen;
 
         assign insert = i_ins_store && (i_ins_slot == ROW_SLOT_W'(slot))
             && (i_ins_tile == TILE_IDX_W'(tile));
@@ -128,7 +155,7 @@ module skr_select_lists
         always_comb begin
           for (int unsigned position = 0; position < MAX_ENTRIES; position++) begin
             at_evicted[position] = i_ins_evict && (COUNT_W'(position) < count_r[slot][tile])
-                && (list_r[slot][tile][position].entry == i_ins_entry);
+                && (list_r[position].entry == i_ins_entry);
           end
           seen = 1'b0;
           for (int unsigned position = 0; position < MAX_ENTRIES; position++) begin
@@ -140,15 +167,18 @@ module skr_select_lists
         always_ff @(posedge i_clk) begin
           for (int unsigned position = 0; position < MAX_ENTRIES; position++) begin
             if (insert && (COUNT_W'(position) == last)) begin
-              list_r[slot][tile][position] <= new_order;
+              list_r[position] <= new_order;
             end else if (position + 1 < MAX_ENTRIES) begin
               if (pop || (insert && after_evicted[position])) begin
-                list_r[slot][tile][position] <= list_r[slot][tile][position+1];
+                list_r[position] <= list_r[position+1];
               end
             end
           end
-          if (insert) col_r[slot][tile] <= i_ins_col;
+          if (insert) col_r <= i_ins_col;
         end
+
+        assign head[slot][tile] = list_r[0];
+        assign tile_col[slot][tile] = col_r;
 
 `ifndef SYNTHESIS
         a_evicted_listed :
@@ -160,7 +190,7 @@ module skr_select_lists
 
         a_one_stripe :
         assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-            insert && (count_r[slot][tile] != '0) |-> col_r[slot][tile] == i_ins_col)
+            insert && (count_r[slot][tile] != '0) |-> col_r == i_ins_col)
         else $error("skr_select_lists: two tile columns share a tile list");
 `endif
       end
@@ -172,10 +202,8 @@ module skr_select_lists
     always_comb begin
       for (int unsigned slot = 0; slot < ROW_SLOTS; slot++) begin
         for (int unsigned tile = 0; tile < STRIPE_TILES; tile++) begin
-          col_r[slot][tile] = '0;
-          for (int unsigned position = 0; position < MAX_ENTRIES; position++) begin
-            list_r[slot][tile][position] = '0;
-          end
+          head[slot][tile] = '0;
+          tile_col[slot][tile] = '0;
         end
       end
     end
@@ -183,6 +211,22 @@ module skr_select_lists
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  count_t ins_count;
+
+  always_comb begin
+    ins_count = '0;
+    for (int unsigned slot = 0; slot < ROW_SLOTS; slot++) begin
+      if (i_ins_slot == ROW_SLOT_W'(slot)) ins_count = count_r[slot][i_ins_tile];
+    end
+  end
+
+  a_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (!(i_ins_grow || i_ins_store) || (i_ins_slot < ROW_SLOT_W'(ROW_SLOTS)))
+      && (!i_rel_en || (i_rel_slot < ROW_SLOT_W'(ROW_SLOTS)))
+      && (!i_clear || (i_clear_slot < ROW_SLOT_W'(ROW_SLOTS))))
+  else $error("skr_select_lists: row slot out of range");
+
   a_insert_not_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (i_ins_grow || i_ins_store) && rel_pop |-> i_ins_slot != i_rel_slot)
@@ -196,12 +240,12 @@ module skr_select_lists
 
   a_list_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      i_ins_store && !i_ins_evict |-> count_r[i_ins_slot][i_ins_tile] < COUNT_W'(MAX_ENTRIES))
+      i_ins_store && !i_ins_evict |-> ins_count < COUNT_W'(MAX_ENTRIES))
   else $error("skr_select_lists: list overflow");
 
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      i_ins_grow |-> count_r[i_ins_slot][i_ins_tile] < COUNT_W'(TILE_CAP))
+      i_ins_grow |-> ins_count < COUNT_W'(TILE_CAP))
   else $error("skr_select_lists: count overflow");
 `endif
 
