@@ -37,8 +37,15 @@ module skr_window_interp
   quad_t [NUM_WIN_BANKS-1:0] level_quad;
   pix_t [READ_PIX-1:0] pix;
 
-  for (genvar bank = 0; bank < NUM_WIN_BANKS; bank++) begin : g_level
-    assign level_quad[bank] = i_bank_data[bank][i_level-1'b1];
+  // Levels 1 to 3 sit at words 0 to 2. The unused level number 0 selects
+  // nothing, where an index of i_level - 1 would read past the word.
+  always_comb begin
+    for (int unsigned bank = 0; bank < NUM_WIN_BANKS; bank++) begin
+      level_quad[bank] = '0;
+      for (int unsigned level = 0; level < NUM_LEVELS; level++) begin
+        if (i_level == LEVEL_W'(level + 1)) level_quad[bank] = i_bank_data[bank][level];
+      end
+    end
   end
 
   for (genvar index = 0; index < READ_PIX; index++) begin : g_select

@@ -186,7 +186,14 @@ module skr_window_write
     if (form_valid_r && form_first_r) slot_x0_r[form_slot_r] <= form_x0_r;
   end
 
-  assign o_x0 = slot_x0_r[i_x0_slot];
+  // Forty slots leave 24 numbers of the slot field unused, so the slot is
+  // picked by compare and an unused number reads as zero.
+  always_comb begin
+    o_x0 = '0;
+    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (i_x0_slot == SLOT_W'(slot)) o_x0 = slot_x0_r[slot];
+    end
+  end
 
   // NEWEST COMPLETE PAIR
   // A pair counts as stored once its last quad has left the write queues.
