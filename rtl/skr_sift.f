@@ -20,13 +20,13 @@ detect/skr_extremum.sv
 detect/skr_capture_ctrl.sv
 detect/skr_cand_queue.sv
 detect/skr_detect.sv
+refine/skr_kp_tables_pkg.sv
 arith/skr_arith_pkg.sv
 arith/skr_mult_pipe.sv
 arith/skr_rsqrt_newton.sv
 arith/skr_rsqrt.sv
 arith/skr_cordic_vector.sv
 arith/skr_cordic_rotate.sv
-refine/skr_kp_tables_pkg.sv
 refine/skr_refine_pkg.sv
 refine/skr_recip.sv
 refine/skr_refine_fit.sv
