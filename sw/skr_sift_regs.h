@@ -165,7 +165,6 @@
 #define SKR_REC_OCTAVE_MASK     0x03u
 #define SKR_REC_LEVEL_SHIFT     2u
 #define SKR_REC_LEVEL_MASK      (0x3u << SKR_REC_LEVEL_SHIFT)
-#define SKR_FLAG_CANDIDATE      (1u << 0)
 #define SKR_FLAG_MINIMUM        (1u << 1)
 #define SKR_FLAG_RELOCATED      (1u << 2)
 #define SKR_FLAG_NO_DESC        (1u << 3)
