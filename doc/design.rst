@@ -540,7 +540,9 @@ memory, the orientation unit, the row retention, the descriptor or header
 formatter and the record-row FIFO. Their arithmetic pipelines, the
 reciprocals and ``skr_fifo`` take it as well. The fetcher empties itself
 once its reads are in. The writers, the record merge and the freeze register
-are not flushed, and the merge clears its own queues at the rewind.
+do not take the sequencer's flush. The merge empties its read queue and beat queue at its
+start and at the rewind, through the flush input of ``skr_fifo``, so their
+assertions stay on the engine reset.
 
 In the clock in which ``i_flush`` is high a unit sets every register that
 its reset clears back to the reset value:

@@ -64,8 +64,8 @@ module skr_merge_read
       .WIDTH(STAGE_INDEX_W)
   ) u_queue (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n && !i_start),
-      .i_flush(1'b0),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_start),
       .i_push (i_push),
       .i_data (i_push_index),
       .o_full (queue_full),
@@ -290,8 +290,8 @@ module skr_merge_read
       .WIDTH(AXI_DATA_W)
   ) u_out (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n && !i_start),
-      .i_flush(1'b0),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_start),
       .i_push (rd_pending_r),
       .i_data (buf_rd_data),
       .o_full (out_full),
