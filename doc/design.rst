@@ -590,8 +590,9 @@ and checks at its end, for stopped and unstopped frames alike::
 
 Each unit testbench gives the flush in mid-traffic, checks that the unit
 is idle with empty queues in the next clock, and then checks the next
-traffic against its model. The candidate stripe bases, keypoint queue,
-selector control, row retention and header formatter have no testbench of
+traffic against its model. The selector control and the keypoint queue
+are flushed in mid-traffic in the selector's testbench. The candidate
+stripe bases, row retention and header formatter have no testbench of
 their own, so only the top-level stop tests flush them.
 
 RAM wrappers

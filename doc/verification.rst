@@ -97,6 +97,16 @@ are not in the build yet.
      - every bilinear sample against the specification's formula, clamped
        and repeated points, odd-height stripes, the retention freeze and
        read throughput with writes streaming
+   * - ``test-select``
+     - kept keypoints in order and both drop counts of the budget and
+       cap-only builds against a reference of the selection rule, with
+       ties, dense tiles, stalls and a flush in mid-stream. The selector
+       control and the keypoint queue run beside them, each against a
+       reference of its own rules in every clock (rows done, stripe end,
+       release, tile cap, reserve), and each is flushed in mid-traffic and
+       must then be in its reset state. A keypoint queue flush within a
+       tile row is followed by a dense tile row at the same stored row,
+       which a surviving tile count would cut short
    * - ``test-orient``, ``test-desc``
      - orientation jobs and whole records exactly against the model, with
        plateaus, flat frames, border keypoints, rotated lattices and every

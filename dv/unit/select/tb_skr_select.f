@@ -2,5 +2,9 @@
 ../../../rtl/pkg/skr_pkg.sv
 -F ../../../rtl/common/common.f
 -F ../../../rtl/select/select.f
+../../../rtl/seq/skr_select_ctrl.sv
+../../../rtl/seq/skr_kp_queue.sv
 tb_skr_select_bench.sv
+tb_skr_select_ctrl_bench.sv
+tb_skr_kp_queue_bench.sv
 tb_skr_select.sv

@@ -1,4 +1,4 @@
-// Keypoint selector with and without the budget, each build against its own reference.
+// Keypoint selector with and without the budget, its control and the keypoint queue, each against its own reference.
 module tb_skr_select;
 
   localparam longint TIMEOUT_CLOCKS = 20_000_000;
@@ -7,10 +7,19 @@ module tb_skr_select;
   logic rst_n;
   logic done_on;
   logic done_off;
+  logic done_ctrl;
+  logic done_queue;
   int   passed_on;
   int   failed_on;
   int   passed_off;
   int   failed_off;
+  int   passed_ctrl;
+  int   failed_ctrl;
+  int   passed_queue;
+  int   failed_queue;
+  logic done;
+  int   passed;
+  int   failed;
 
   tb_skr_select_bench #(
       .BUDGET_EN(1'b1),
@@ -34,6 +43,26 @@ module tb_skr_select;
       .o_failed(failed_off)
   );
 
+  tb_skr_select_ctrl_bench u_ctrl (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done_ctrl),
+      .o_passed(passed_ctrl),
+      .o_failed(failed_ctrl)
+  );
+
+  tb_skr_kp_queue_bench u_queue (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done_queue),
+      .o_passed(passed_queue),
+      .o_failed(failed_queue)
+  );
+
+  assign done   = done_on && done_off && done_ctrl && done_queue;
+  assign passed = passed_on + passed_off + passed_ctrl + passed_queue;
+  assign failed = failed_on + failed_off + failed_ctrl + failed_queue;
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -45,19 +74,17 @@ module tb_skr_select;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     clocks = 0;
-    while (!(done_on && done_off) && clocks < TIMEOUT_CLOCKS) begin
+    while (!done && clocks < TIMEOUT_CLOCKS) begin
       @(posedge clk);
       clocks++;
     end
-    if (!(done_on && done_off)) begin
+    if (!done) begin
       $display("tb_skr_select: timeout after %0d clocks", clocks);
-      $display("tb_skr_select: %0d passed, %0d failed", passed_on + passed_off,
-               failed_on + failed_off + 1);
+      $display("tb_skr_select: %0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "tb_skr_select: timeout");
     end
-    $display("tb_skr_select: %0d passed, %0d failed", passed_on + passed_off,
-             failed_on + failed_off);
-    if (failed_on + failed_off != 0) $fatal(1, "tb_skr_select: failures");
+    $display("tb_skr_select: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_skr_select: failures");
     $finish;
   end
 
