@@ -55,7 +55,11 @@ Model checks
   double-precision correlation with the same coefficients.
 - The double model is the accuracy reference for keypoints and
   descriptors (97% of its keypoints within 1/8 sample and 2 degrees, at
-  most 3% extra, 99% of descriptor bytes within one).
+  most 3% extra, 99% of descriptor bytes within one). ``make accuracy``
+  prints the figures of each scene and checks the targets on two pools,
+  every scene and every scene but the dense ones (``dense_*``). The dense
+  1024x256 scene holds most of the keypoints and would hide a miss on the
+  others, so the run fails when either pool misses a target.
 
 Test plan
 ---------

@@ -27,6 +27,11 @@ FOUND_TARGET = 0.97
 EXTRA_TARGET = 0.03
 BYTES_TARGET = 0.99
 
+# The dense scenes hold most of the keypoints, so every target is also
+# checked on the pool of the other scenes, where they cannot hide a miss.
+DENSE_PREFIX = "dense_"
+TALLY_FIELDS = ("reference", "measured", "found", "extra", "bytes", "close_bytes")
+
 
 # RECORD FIELDS
 def unpack(records):
@@ -109,7 +114,7 @@ def report(name, tally):
     found = ratio(tally["found"], tally["reference"], 1.0)
     extra = ratio(tally["extra"], tally["reference"], 0.0 if tally["extra"] == 0 else 1.0)
     close = ratio(tally["close_bytes"], tally["bytes"], 1.0)
-    print(f"{name:28s} reference {tally['reference']:6d} measured {tally['measured']:6d} "
+    print(f"{name:40s} reference {tally['reference']:6d} measured {tally['measured']:6d} "
           f"found {100 * found:6.2f}% extra {100 * extra:6.2f}% bytes within 1 {100 * close:6.2f}%")
     return found, extra, close
 
@@ -145,6 +150,24 @@ def check_known_scales(settings):
     return passed
 
 
+def check_pool(pool, tallies):
+    total = dict.fromkeys(TALLY_FIELDS, 0)
+    for tally in tallies:
+        for key in total:
+            total[key] += tally[key]
+    found, extra, close = report(pool, total)
+    misses = []
+    if total["reference"] == 0:
+        return [f"{pool}: the double model found no keypoints to compare"]
+    if found < FOUND_TARGET:
+        misses.append(f"{pool}: found {100 * found:.2f}% is below {100 * FOUND_TARGET:.0f}%")
+    if extra > EXTRA_TARGET:
+        misses.append(f"{pool}: extra {100 * extra:.2f}% is above {100 * EXTRA_TARGET:.0f}%")
+    if total["bytes"] and close < BYTES_TARGET:
+        misses.append(f"{pool}: bytes within 1 {100 * close:.2f}% is below {100 * BYTES_TARGET:.0f}%")
+    return misses
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Compare keypoints of the bit-exact model or a ring dump with the double model.")
@@ -170,7 +193,7 @@ def main():
         source = "RTL ring dumps" if args.records or args.dumps else "bit-exact model"
         print(f"records of the {source} against the double model")
 
-        total = dict.fromkeys(("reference", "measured", "found", "extra", "bytes", "close_bytes"), 0)
+        tallies = {}
         for scene in scenes:
             pixels, maxval = read_pgm(scene)
             reference, _ = sift_double.run_frame(pixels, maxval, settings)
@@ -188,28 +211,27 @@ def main():
             fields = unpack(measured)
             if np.any(fields["flags"] & FLAG_CANDIDATE):
                 raise ValueError(f"{scene}: candidate records carry no keypoints to compare")
-            tally = score(reference_fields(reference), fields)
-            report(pathlib.Path(scene).name, tally)
-            for key in total:
-                total[key] += tally[key]
+            name = pathlib.Path(scene).name
+            tallies[name] = score(reference_fields(reference), fields)
+            report(name, tallies[name])
     except Exception as error:  # a check that cannot run fails
         print(f"FAIL accuracy could not run: {error}")
         return 1
 
-    found, extra, close = report(f"all scenes, {source}", total)
+    pools = {
+        f"all scenes, {source}": list(tallies),
+        f"without dense scenes, {source}": [name for name in tallies if not name.startswith(DENSE_PREFIX)],
+    }
     misses = [] if blobs_found else ["the double model missed a blob of known scale"]
-    if found < FOUND_TARGET:
-        misses.append(f"found {100 * found:.2f}% is below {100 * FOUND_TARGET:.0f}%")
-    if extra > EXTRA_TARGET:
-        misses.append(f"extra {100 * extra:.2f}% is above {100 * EXTRA_TARGET:.0f}%")
-    if total["bytes"] and close < BYTES_TARGET:
-        misses.append(f"bytes within 1 {100 * close:.2f}% is below {100 * BYTES_TARGET:.0f}%")
-    if total["reference"] == 0:
-        misses.append("the double model found no keypoints to compare")
+    for pool, names in pools.items():
+        if names:
+            misses += check_pool(pool, [tallies[name] for name in names])
+        else:
+            misses.append(f"{pool}: no scene in the pool")
     for miss in misses:
         print(f"FAIL {miss}")
     if not misses:
-        print(f"accuracy of the {source}: every target met")
+        print(f"accuracy of the {source}: every target met on both pools")
     return 1 if misses else 0
 
 
