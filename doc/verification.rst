@@ -60,6 +60,13 @@ Model checks
   every scene and every scene but the dense ones (``dense_*``). The dense
   1024x256 scene holds most of the keypoints and would hide a miss on the
   others, so the run fails when either pool misses a target.
+- ``make accuracy-misses`` lists every keypoint of the double model that
+  the bit-exact model misses, with the step where the two part: a tie or
+  a changed order among the integer DoG samples, the refiner's outcome
+  beside that of a real-arithmetic fit on the model's own DoG, a position
+  off by more than 1/8 sample, a record in place at another angle, or no
+  record where the model refined one (tile cap or no orientation peak).
+  It is a listing for diagnosis and checks nothing.
 
 Test plan
 ---------

@@ -5,7 +5,7 @@ PY_CASES ?= $(PY_DIR)/../../tests/cases
 PY_MODEL_LIB ?= $(if $(MODEL_LIB),$(MODEL_LIB),build/model/libskr_model.so)
 ACCURACY_SCENES ?=
 
-.PHONY: scenes scenes-check check-scales accuracy
+.PHONY: scenes scenes-check check-scales accuracy accuracy-misses
 
 # Rewrites the committed scenes and settings.
 scenes:
@@ -22,3 +22,8 @@ check-scales: $(PY_MODEL_LIB)
 
 accuracy: $(PY_MODEL_LIB)
 	$(PYTHON) $(PY_DIR)/accuracy.py --model-lib $(PY_MODEL_LIB) $(ACCURACY_SCENES)
+
+# Lists each keypoint of the double model that the bit-exact model misses,
+# with the step where the two part.
+accuracy-misses: $(PY_MODEL_LIB)
+	$(PYTHON) $(PY_DIR)/misses.py --model-lib $(PY_MODEL_LIB) $(ACCURACY_SCENES)
