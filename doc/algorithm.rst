@@ -72,6 +72,11 @@ A sample D_k(x, y) is a candidate when all of the following hold:
   y + dy) with dk, dx, dy in {-1, 0, 1}, not all 0, or less than each of
   them.
 
+Note that the test is strict on integer samples, so two neighbours of equal
+value are both refused. The double model's real-valued samples seldom tie,
+and such an extremum is then a keypoint of the double model that this path
+does not find.
+
 The candidates of a pass are ordered by stripe (left to right), then y, then
 x, then k. A candidate belongs to the stripe whose interior holds its
 column.
