@@ -5,7 +5,7 @@ PY_CASES ?= $(PY_DIR)/../../tests/cases
 PY_MODEL_LIB ?= $(if $(MODEL_LIB),$(MODEL_LIB),build/model/libskr_model.so)
 ACCURACY_SCENES ?=
 
-.PHONY: scenes scenes-check check-scales accuracy accuracy-misses
+.PHONY: scenes scenes-check check-scales accuracy accuracy-model accuracy-misses
 
 # Rewrites the committed scenes and settings.
 scenes:
@@ -20,7 +20,11 @@ scenes-check:
 check-scales: $(PY_MODEL_LIB)
 	$(PYTHON) $(PY_DIR)/check_scales.py --model-lib $(PY_MODEL_LIB)
 
-accuracy: $(PY_MODEL_LIB)
+# The model's run has a target of its own, so that make -k still scores the
+# model when the RTL's frames fail.
+accuracy: accuracy-model
+
+accuracy-model: $(PY_MODEL_LIB)
 	$(PYTHON) $(PY_DIR)/accuracy.py --model-lib $(PY_MODEL_LIB) $(ACCURACY_SCENES)
 
 # Lists each keypoint of the double model that the bit-exact model misses,
