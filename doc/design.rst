@@ -408,10 +408,12 @@ in candidate order (``o_res_valid``, ``i_res_ready``, ``o_res``), with
 ``o_idle``. A result carries the outcome (0 accepted, 1 contrast, 2 edge, 3
 singular, 4 unstable), the detected level and a ``keypoint_t``, whose fields
 are defined for the first three outcomes. One fit enters its 28-stage
-pipeline a clock, and a relocated candidate's second fit enters the clock
-after its first fit leaves, holding the input for that clock. Up to 64
-candidates can be inside, and later results wait behind a relocated one.
-``i_contrast`` and ``i_edge_ratio`` must hold while a candidate is inside.
+pipeline a clock. The move and the level range test of a finished fit are
+registered before the relocation is decided, so a relocated candidate's
+second fit enters two clocks after its first fit leaves, holding the input
+for that clock. Up to 64 candidates can be inside, and later results wait
+behind a relocated one. ``i_contrast`` and ``i_edge_ratio`` must hold while
+a candidate is inside.
 
 ``skr_recip`` (13 clocks), ``skr_rsqrt`` (17 clocks) and the CORDIC pair
 ``skr_cordic_vector`` and ``skr_cordic_rotate`` (15 clocks, ``LANES``
@@ -540,7 +542,9 @@ memory, the orientation unit, the row retention, the descriptor or header
 formatter and the record-row FIFO. Their arithmetic pipelines, the
 reciprocals and ``skr_fifo`` take it as well. The fetcher empties itself
 once its reads are in. The writers, the record merge and the freeze register
-are not flushed, and the merge clears its own queues at the rewind.
+do not take the sequencer's flush. The merge empties its read queue and beat queue at its
+start and at the rewind, through the flush input of ``skr_fifo``, so their
+assertions stay on the engine reset.
 
 In the clock in which ``i_flush`` is high a unit sets every register that
 its reset clears back to the reset value:
@@ -588,8 +592,9 @@ and checks at its end, for stopped and unstopped frames alike::
 
 Each unit testbench gives the flush in mid-traffic, checks that the unit
 is idle with empty queues in the next clock, and then checks the next
-traffic against its model. The candidate stripe bases, keypoint queue,
-selector control, row retention and header formatter have no testbench of
+traffic against its model. The selector control and the keypoint queue
+are flushed in mid-traffic in the selector's testbench. The candidate
+stripe bases, row retention and header formatter have no testbench of
 their own, so only the top-level stop tests flush them.
 
 RAM wrappers

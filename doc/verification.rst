@@ -55,7 +55,18 @@ Model checks
   double-precision correlation with the same coefficients.
 - The double model is the accuracy reference for keypoints and
   descriptors (97% of its keypoints within 1/8 sample and 2 degrees, at
-  most 3% extra, 99% of descriptor bytes within one).
+  most 3% extra, 99% of descriptor bytes within one). ``make accuracy``
+  prints the figures of each scene and checks the targets on two pools,
+  every scene and every scene but the dense ones (``dense_*``). The dense
+  1024x256 scene holds most of the keypoints and would hide a miss on the
+  others, so the run fails when either pool misses a target.
+- ``make accuracy-misses`` lists every keypoint of the double model that
+  the bit-exact model misses, with the step where the two part: a tie or
+  a changed order among the integer DoG samples, the refiner's outcome
+  beside that of a real-arithmetic fit on the model's own DoG, a position
+  off by more than 1/8 sample, a record in place at another angle, or no
+  record where the model refined one (tile cap or no orientation peak).
+  It is a listing for diagnosis and checks nothing.
 
 Test plan
 ---------
@@ -89,7 +100,8 @@ are not in the build yet.
    * - ``test-recip``, ``test-refine``
      - the reciprocal and every refiner outcome and field exactly against
        the model, zero and near-singular Hessians, relocation in each axis,
-       unstable fits, both sides of the contrast and edge limits
+       a run of back-to-back relocations, unstable fits, both sides of the
+       contrast and edge limits
    * - ``test-arith``
      - both CORDIC modes and the reciprocal square root exactly against the
        model over their whole input ranges
@@ -97,6 +109,16 @@ are not in the build yet.
      - every bilinear sample against the specification's formula, clamped
        and repeated points, odd-height stripes, the retention freeze and
        read throughput with writes streaming
+   * - ``test-select``
+     - kept keypoints in order and both drop counts of the budget and
+       cap-only builds against a reference of the selection rule, with
+       ties, dense tiles, stalls and a flush in mid-stream. The selector
+       control and the keypoint queue run beside them, each against a
+       reference of its own rules in every clock (rows done, stripe end,
+       release, tile cap, reserve), and each is flushed in mid-traffic and
+       must then be in its reset state. A keypoint queue flush within a
+       tile row is followed by a dense tile row at the same stored row,
+       which a surviving tile count would cut short
    * - ``test-orient``, ``test-desc``
      - orientation jobs and whole records exactly against the model, with
        plateaus, flat frames, border keypoints, rotated lattices and every
