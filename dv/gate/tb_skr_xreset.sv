@@ -1,4 +1,4 @@
-// Reset from unknown state: the control outputs must be known and at their reset values.
+// Control outputs from an unknown start, through reset and after its release.
 module tb_skr_xreset;
   import skr_pkg::*;
 
