@@ -153,6 +153,8 @@ module skr_ram_1r1w
   end
 
   // ASSERTIONS
+  // Enables can come from unreset pipeline flops while reset is held, so the
+  // checks start after reset.
 `ifndef SYNTHESIS
   initial begin
     assert (DEPTH >= 2)
@@ -160,15 +162,15 @@ module skr_ram_1r1w
   end
 
   a_rd_addr_in_range :
-  assert property (@(posedge i_clk) i_rd_en |-> (32'(i_rd_addr) < DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> (32'(i_rd_addr) < DEPTH))
   else $error("skr_ram_1r1w: read address out of range");
 
   a_wr_addr_in_range :
-  assert property (@(posedge i_clk) i_wr_en |-> (32'(i_wr_addr) < DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> (32'(i_wr_addr) < DEPTH))
   else $error("skr_ram_1r1w: write address out of range");
 
   a_no_read_write_collision :
-  assert property (@(posedge i_clk) i_rd_en && i_wr_en |-> i_rd_addr != i_wr_addr)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en && i_wr_en |-> i_rd_addr != i_wr_addr)
   else $error("skr_ram_1r1w: read and write of one address in one clock");
 `endif
 

@@ -258,6 +258,8 @@ module skr_ram_sp
   end
 
   // ASSERTIONS
+  // Enables can come from unreset pipeline flops while reset is held, so the
+  // checks start after reset.
 `ifndef SYNTHESIS
   initial begin
     assert (DEPTH >= 2)
@@ -265,7 +267,7 @@ module skr_ram_sp
   end
 
   a_addr_in_range :
-  assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> (32'(i_addr) < DEPTH))
   else $error("skr_ram_sp: address out of range");
 `endif
 
