@@ -349,14 +349,28 @@ module skr_refine
   assign o_idle = (used_r == '0) && !res_pending_r && out_empty;
 
   // STENCIL
+  // Each axis picks its entry from constant indices, so a move outside -1 to 1 reads
+  // the unmoved entry and no index can pass the end of the box.
   function automatic dog_t sample (dog_box_t box, move_vec_t move, int dx, int dy, int dk);
-    logic [2:0] col;
-    logic [2:0] row;
-    logic [2:0] level;
-    col   = 3'(CENTRE + int'(move[AXIS_X]) + dx);
-    row   = 3'(CENTRE + int'(move[AXIS_Y]) + dy);
-    level = 3'(CENTRE + int'(move[AXIS_S]) + dk);
-    return box[level][row][col];
+    dog_t [BOX-1:0][BOX-1:0] plane;
+    dog_t [BOX-1:0] line;
+    dog_t value;
+    case (move[AXIS_S])
+      -2'sd1:  plane = box[CENTRE-1+dk];
+      2'sd1:   plane = box[CENTRE+1+dk];
+      default: plane = box[CENTRE+dk];
+    endcase
+    case (move[AXIS_Y])
+      -2'sd1:  line = plane[CENTRE-1+dy];
+      2'sd1:   line = plane[CENTRE+1+dy];
+      default: line = plane[CENTRE+dy];
+    endcase
+    case (move[AXIS_X])
+      -2'sd1:  value = line[CENTRE-1+dx];
+      2'sd1:   value = line[CENTRE+1+dx];
+      default: value = line[CENTRE+dx];
+    endcase
+    return value;
   endfunction
 
   function automatic stencil_t stencil_at(dog_box_t box, move_vec_t move);
