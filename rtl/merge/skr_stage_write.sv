@@ -247,8 +247,10 @@ module skr_stage_write
     end
   end
 
+  // The first burst's address and length are loaded whether or not the stop has come,
+  // which keeps the stop off their enables. An abandoned record never raises AW.
   always_ff @(posedge i_clk) begin
-    if (start_bursts) begin
+    if (split_pending_r) begin
       aw_addr_r <= rec_addr;
       aw_len_r  <= AXI_LEN_W'(first_beats - 1'b1);
     end else if (aw_taken && !aw_second_r) begin
@@ -258,7 +260,7 @@ module skr_stage_write
   end
 
   always_ff @(posedge i_clk) begin
-    if (start_bursts) w_index_r <= '0;
+    if (split_pending_r) w_index_r <= '0;
     else if (w_beat) w_index_r <= w_index_r + 1'b1;
   end
 
