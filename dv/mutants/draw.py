@@ -71,10 +71,13 @@ def main():
     parser.add_argument("--root", required=True)
     parser.add_argument("--table", required=True)
     parser.add_argument("--units", default="", help="unit folders under rtl/, default all")
+    parser.add_argument("--files", default="",
+                        help="draw only from these sources, paths from the root, each in its unit's file list")
     parser.add_argument("--control", type=int, default=15, help="control rows wanted in all")
     parser.add_argument("--data", type=int, default=15, help="data path rows wanted in all")
     parser.add_argument("--seed", type=int)
-    parser.add_argument("--tests", default="", help="unit=target pairs, such as filter=test-filter")
+    parser.add_argument("--tests", default="",
+                        help="unit=target or file=target pairs, such as filter=test-filter; a file wins over its unit")
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
@@ -84,7 +87,17 @@ def main():
         unit, _, target = pair.partition("=")
         tests[unit] = target
 
-    units = args.units.split() or sorted(
+    files = {os.path.normpath(name) for name in args.files.split()}
+    if files:
+        # Every named file must be a source of its unit, or the draw would silently skip it.
+        listed = {os.path.relpath(path, root) for unit in {name.split(os.sep)[1] for name in files
+                                                            if name.startswith("rtl" + os.sep)}
+                  for path in list_files(root, unit)}
+        missing = sorted(files - listed)
+        if missing:
+            sys.exit(f"draw.py: not in a unit's file list: {' '.join(missing)}")
+
+    units = args.units.split() or sorted({name.split(os.sep)[1] for name in files}) or sorted(
         name for name in os.listdir(os.path.join(root, "rtl"))
         if os.path.isdir(os.path.join(root, "rtl", name)) and name not in SHARED_FOLDERS)
 
@@ -95,6 +108,8 @@ def main():
     for unit in units:
         for path in list_files(root, unit):
             relative = os.path.relpath(path, root)
+            if files and relative not in files:
+                continue
             for number, text, kind in mutate.candidates(path):
                 if (relative, text) not in taken:
                     pools[kind].append(f"{unit}\t{relative}\t{number}")
@@ -123,7 +138,7 @@ def main():
             added.append({
                 "id": str(next_id), "unit": unit, "file": relative, "line": number,
                 "class": kind, "operator": operator,
-                "test": tests.get(unit, "test-top"), "old": text, "new": new,
+                "test": tests.get(relative, tests.get(unit, "test-top")), "old": text, "new": new,
             })
             next_id += 1
 

@@ -25,6 +25,11 @@ mutants: $(MUTANT_AFTER_TEST)
 	  $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 # Draws only the rows that the table lacks, so an existing row never changes.
+# DRAW_CONTROL and DRAW_DATA count the rows of each class over the whole table.
+# DRAW_FILES narrows the draw to single sources, and DRAW_TESTS takes
+# unit=target or file=target pairs.
 mutants-draw:
 	python3 -B $(ROOT)/dv/mutants/draw.py --root $(ROOT) --table $(MUTANT_TABLE) \
-	  --units "$(DRAW_UNITS)" $(if $(DRAW_SEED),--seed $(DRAW_SEED))
+	  --units "$(DRAW_UNITS)" --files "$(DRAW_FILES)" --tests "$(DRAW_TESTS)" \
+	  $(if $(DRAW_SEED),--seed $(DRAW_SEED)) $(if $(DRAW_CONTROL),--control $(DRAW_CONTROL)) \
+	  $(if $(DRAW_DATA),--data $(DRAW_DATA))
