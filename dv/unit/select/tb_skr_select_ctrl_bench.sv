@@ -224,6 +224,11 @@ module tb_skr_select_ctrl_bench (
       flush = 1'b0;
       if (clock == flush_at) newest_row = '1;
     end
+
+    // The next case starts a clock later, and a take held over into that
+    // clock would meet a stripe end that the driver never checked.
+    acc_valid = 1'b0;
+    acc_take  = 1'b0;
   endtask
 
   initial begin
