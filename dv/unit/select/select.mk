@@ -11,7 +11,8 @@ SELECT_SEED ?= 1
 SELECT_LIST := $(SELECT_UNIT_DIR)/tb_skr_select.f
 SELECT_VERILATOR_DIR := $(SELECT_BUILD_DIR)/verilator
 SELECT_RTL := rtl/pkg/skr_pkg.sv $(wildcard rtl/common/*.sv rtl/select/*.sv rtl/select/select.f) \
-  rtl/seq/skr_select_ctrl.sv rtl/seq/skr_kp_queue.sv
+  rtl/seq/skr_select_ctrl.sv rtl/seq/skr_kp_queue.sv \
+  rtl/seq/skr_cand_rows.sv
 SELECT_TB := $(wildcard $(SELECT_UNIT_DIR)/*.sv) $(SELECT_LIST)
 SELECT_PLUSARGS = +SEED=$(SELECT_SEED)
 

@@ -1,4 +1,4 @@
-// Keypoint selector with and without the budget, its control and the keypoint queue, each against its own reference.
+// Keypoint selector with and without the budget, its control, the keypoint queue and the candidate rows, each against its own reference.
 module tb_skr_select;
 
   localparam longint TIMEOUT_CLOCKS = 20_000_000;
@@ -9,6 +9,7 @@ module tb_skr_select;
   logic done_off;
   logic done_ctrl;
   logic done_queue;
+  logic done_rows;
   int   passed_on;
   int   failed_on;
   int   passed_off;
@@ -17,6 +18,8 @@ module tb_skr_select;
   int   failed_ctrl;
   int   passed_queue;
   int   failed_queue;
+  int   passed_rows;
+  int   failed_rows;
   logic done;
   int   passed;
   int   failed;
@@ -59,9 +62,17 @@ module tb_skr_select;
       .o_failed(failed_queue)
   );
 
-  assign done   = done_on && done_off && done_ctrl && done_queue;
-  assign passed = passed_on + passed_off + passed_ctrl + passed_queue;
-  assign failed = failed_on + failed_off + failed_ctrl + failed_queue;
+  tb_skr_cand_rows_bench u_rows (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done_rows),
+      .o_passed(passed_rows),
+      .o_failed(failed_rows)
+  );
+
+  assign done   = done_on && done_off && done_ctrl && done_queue && done_rows;
+  assign passed = passed_on + passed_off + passed_ctrl + passed_queue + passed_rows;
+  assign failed = failed_on + failed_off + failed_ctrl + failed_queue + failed_rows;
 
   initial begin
     clk = 1'b0;
