@@ -107,7 +107,10 @@ are not in the build yet.
        release, tile cap, reserve), and each is flushed in mid-traffic and
        must then be in its reset state. A keypoint queue flush within a
        tile row is followed by a dense tile row at the same stored row,
-       which a surviving tile count would cut short
+       which a surviving tile count would cut short. The candidate rows
+       run beside them too, against a reference of the candidates held
+       from detection to result (stripe base, reserve, oldest candidate,
+       idle), with both lists filling and flushes in mid-traffic
    * - ``test-orient``, ``test-desc``
      - orientation jobs and whole records exactly against the model, with
        plateaus, flat frames, border keypoints, rotated lattices and every
@@ -336,6 +339,52 @@ counts as reached when any instance reached it in any run.
 The target lists the figures per unit and in total, the cover point counts
 and the files with the most points never reached, and writes every such
 line and branch to ``build/coverage/uncovered.txt``.
+
+Mutation testing
+----------------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy
+of the tree and runs the row's test on that copy. A row is killed when the
+test fails, and a testbench's cycle watchdog counts as a failure. A copy
+that does not build, a run past ``MUTANT_TIMEOUT`` (900 s) and a test that
+fails on the unchanged tree are never kills, and each of them fails the
+target. Every test first runs on the unchanged tree as its baseline,
+unless ``make test`` passed it in the same make.
+
+``dv/mutants/draw.py`` (``make mutants-draw``) draws the lines with shuf,
+sorted into control and data lines, and gives each line one fault from the
+fixed operator list of ``dv/mutants/mutate.py``. ``DRAW_FILES`` narrows a
+draw to single sources and ``DRAW_TESTS`` names the test of a unit or a
+file. The table only grows, and a row leaves it only when its line is gone
+or it no longer builds. A row's line is found by its text, near its
+recorded line number, so edits elsewhere in a file do not move it.
+
+The table holds 47 rows, 23 in control logic and 24 in the data path:
+
+- 29 rows over the fetcher, filter bank, detector, refiner, orientation and
+  descriptor units, window memory and sequencer. They come from the first
+  draw of 30, from which two rows left with their line or file, and one
+  row drawn to replace them.
+- 8 rows over the record merge.
+- 10 rows, 5 control and 5 data, over exactly the selector
+  (``rtl/select`` and ``skr_select_ctrl.sv``), the keypoint path module,
+  the keypoint queue, the candidate rows, the row retention and the
+  arithmetic units (both CORDIC modes, the reciprocal square root, the
+  pipelined multiplier and the refiner's reciprocal).
+
+Rows 2 and 10 are waived as equivalent, with their reasons in
+``dv/mutants/waivers.tsv``, which allows at most two waivers. Each of the
+ten rows of the last draw was run against its test and killed, and the
+other 37 were not run again with them.
+
+Row 41 makes the candidate rows idle when either of their two lists is
+empty. The engine reads that flag only in an AND with the detector's and
+the refiner's own idle flags, which cover the same candidates, so the
+top-level tests are not expected to see the fault. It was run against four top-level tests
+(``stop_abort_dense``, ``frame_dense_budget4``,
+``frame_noise_128x128_octaves2``, ``frame_blobs_128x72_octaves4_s64``),
+which it passed. Its test is therefore ``test-select``, whose candidate
+rows bench checks the flag in every clock.
 
 Formal proofs
 -------------
