@@ -380,11 +380,10 @@ other 37 were not run again with them.
 Row 41 makes the candidate rows idle when either of their two lists is
 empty. The engine reads that flag only in an AND with the detector's and
 the refiner's own idle flags, which cover the same candidates, so the
-top-level tests are not expected to see the fault. It was run against four top-level tests
-(``stop_abort_dense``, ``frame_dense_budget4``,
-``frame_noise_128x128_octaves2``, ``frame_blobs_128x72_octaves4_s64``),
-which it passed. Its test is therefore ``test-select``, whose candidate
-rows bench checks the flag in every clock.
+top-level tests are not expected to see the fault. With the fault
+applied, all 78 tests of ``test-top`` passed in the simulator. Its test is
+therefore ``test-select``, whose candidate rows bench checks the flag in
+every clock.
 
 Formal proofs
 -------------
