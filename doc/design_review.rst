@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in
 it. They worked concrete cases through it step by step, recomputed its
 budgets and reported only faults they could show. A second reading of the
-plan against the requirements added cases 13 to 17, and the review of the
-record merge added cases 18 to 22. Each row gives the
+plan against the requirements added cases 13 to 17, the review of the
+record merge added cases 18 to 22, and faults that later tests found in
+the specification itself are cases 23 and 24. Each row gives the
 failing case, its severity, the fix now in the specification (or the reason
 for none) and the test or run that covers it.
 
@@ -270,3 +271,45 @@ numbering of the table above.
        clocks.
      - ``make perf`` (c_m on a 1024x256 pass of four stripes at a mean
        read latency of 64 clocks)
+
+Faults found in the specification by later tests
+------------------------------------------------
+
+These two cases were found by tests of the finished engine, but the plan
+could have shown them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 23
+     - The ring is full at record 6 and the host writes ``RING_RD`` = 7 in
+       the clock record 6 is read from staging, before it is visible. The
+       engine took the index, so its count of records held by the host fell
+       below the records issued but not yet visible, and the ring writer's
+       property that the visible index never passes the issued one
+       failed.
+     - serious
+     - A ``RING_RD`` write may not pass ``RING_WR``, both as they stand
+       before the clock of the write. A write outside that range is ignored
+       and sets ``ERR_INFO.RD_INDEX``, like an index at or above the ring
+       size.
+     - ``meet_ring_rd``, ``ring_rd_visible`` (a write in the clock a record
+       becomes visible, one clock early and on time), the ring writer's
+       bound properties in every top-level test
+   * - 24
+     - adjacent_128x64, octave 1, level 1: the integer DoG samples at
+       (39,10) and (38,11) are both -4789, so the strict extremum test
+       refuses both and the double model's keypoint at (39,10) is lost.
+       Such ties cost 24 of the 64 keypoints missed on the team's scenes.
+     - minor
+     - None yet. A tie-break toward the earlier sample in detection order
+       keeps one candidate and meets the accuracy targets, but the
+       requirements ask for a strict extremum, so the change waits for a
+       decision on that requirement. Listed as a known issue.
+     - ``make accuracy`` (both pools), ``make accuracy-misses``
