@@ -693,11 +693,16 @@ write index ``RING_WR``. The host owns ``RING_RD``.
   index then advances, so the ring holds at most ``RING_SIZE`` - 1 records.
   Otherwise the record is dropped, counted in ``CNT_DROP_RING_FULL`` and
   never read from staging. The engine never waits for the host.
-- ``RING_WR`` advances by one, modulo the size, when the last write response
-  of the next record arrives and every response of that record was OKAY.
-- A host write of ``RING_RD`` with a value at or above the working ring
-  size is ignored and sets ``ERR_INFO.RD_INDEX``. Before the first frame
-  after reset the working ring size is 0, so every nonzero write is ignored.
+- ``RING_WR`` advances by one, modulo the size, in the clock in which the
+  last write response of the next record is taken on B, when every response
+  of that record was OKAY.
+- A host write of ``RING_RD`` must name a record that the host holds: going
+  forward from ``RING_RD``, the new value must not pass ``RING_WR``. Both
+  are taken as they stand before the clock of the write, so a record made
+  visible in that same clock is not yet held. A write outside that range,
+  or at or above the working ring size, is ignored and sets
+  ``ERR_INFO.RD_INDEX``. Before the first frame after reset the working ring
+  size is 0, so every nonzero write is ignored.
 - The ring fill is (``RING_WR`` - ``RING_RD``) mod ``RING_SIZE``. The host
   takes records from ``RING_RD`` up to ``RING_WR`` and then writes the new
   read index.
@@ -817,6 +822,10 @@ Requests that meet
      - the burst is abandoned with the subordinate, which is reset too
    * - host write of ``RING_RD`` in the clock the merge takes a ring slot
      - the slot decision uses the read index before the write
+   * - host write of ``RING_RD`` in the clock ``RING_WR`` advances
+     - the write is checked against ``RING_WR`` before the advance, so a
+       value that frees the record made visible in that clock is ignored
+       and sets ``ERR_INFO.RD_INDEX``
    * - abort reaching the merge in the clock it picks a record
      - the stop wins, the record is not read from staging and is counted
        once in ``CNT_DROP_ERROR``

@@ -288,21 +288,34 @@ module skr_regs
 
   // RING INDICES AND WATERMARK
   logic [INDEX_W-1:0] rd_index_r;
+  logic [INDEX_W-1:0] rd_index_nxt;
   logic [INDEX_W-1:0] watermark_r;
   logic [INDEX_W-1:0] rd_index_new;
   logic rd_index_write;
   logic rd_index_bad;
+  logic rd_index_held;  // the new index lies in RING_RD..RING_WR
   logic [INDEX_W-1:0] fill;
   logic watermark_hit;
 
   assign rd_index_write = wr_access && (word_addr == REG_RING_RD);
-  assign rd_index_new   = INDEX_W'(merge_bytes(32'(rd_index_r), i_pwdata, i_pstrb));
-  assign rd_index_bad   = rd_index_write && (rd_index_new >= cfg_r.ring_size);
+  assign rd_index_new = INDEX_W'(merge_bytes(32'(rd_index_r), i_pwdata, i_pstrb));
+
+  // The host may free only records it holds. The write index is taken before this
+  // clock's edge, so a record made visible in the same clock is not yet held.
+  assign rd_index_held = (rd_index_r <= i_wr_index) ?
+      ((rd_index_new >= rd_index_r) && (rd_index_new <= i_wr_index)) :
+      ((rd_index_new >= rd_index_r) || (rd_index_new <= i_wr_index));
+  assign rd_index_bad = rd_index_write && ((rd_index_new >= cfg_r.ring_size) || !rd_index_held);
+
+  always_comb begin
+    rd_index_nxt = rd_index_r;
+    if (i_ring_clear) rd_index_nxt = '0;
+    else if (rd_index_write && !rd_index_bad) rd_index_nxt = rd_index_new;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) rd_index_r <= '0;
-    else if (i_ring_clear) rd_index_r <= '0;
-    else if (rd_index_write && !rd_index_bad) rd_index_r <= rd_index_new;
+    else rd_index_r <= rd_index_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -460,6 +473,11 @@ module skr_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (cfg_r.ring_size == '0) ? (rd_index_r == '0) : (rd_index_r < cfg_r.ring_size))
   else $error("skr_regs: read index outside the working ring");
+
+  a_rd_index_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_ring_clear && (rd_index_nxt != rd_index_r) |-> rd_index_held)
+  else $error("skr_regs: read index moved past the records the host holds");
 
   a_irq_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(int_status_r & int_enable_r))
