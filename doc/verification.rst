@@ -201,10 +201,15 @@ are not in the build yet.
        second burst must still go out
    * - ``meet_done_w1c``, ``meet_ring_rd``
      - a W1C of ``DONE`` in the clock it is set (the bit stays set), and a
-       read-index write in the clock of a record's staging read. The merge
-       takes the ring slot when it picks the record, which cannot be timed
-       from the ports, so the second test only shows that the decision is
-       not taken at or after the staging read
+       read-index write that frees a slot of a full ring in the clock of
+       the staging read that the refused record had in a larger ring. The
+       merge takes the ring slot when it picks the record, which cannot be
+       timed from the ports, so the second test only shows that the
+       decision is not taken at or after the staging read
+   * - ``ring_rd_visible``
+     - read-index writes in the clock ``RING_WR`` advances: one that frees
+       the record made visible in that clock is ignored and flagged, and
+       one that frees every record before it is taken
    * - ``make perf``, ``make accuracy``
      - the measured targets below, and c_m,
        ``CNT_MERGE_CYCLES`` / (``CNT_RECORD_JOBS`` - ``CNT_DROP_STAGE``), on

@@ -352,26 +352,30 @@ task automatic test_meet_done();
   check_clean_end(2 * count);
 endtask
 
-// A RING_RD write in the clock of the staging read of the last record that
-// fits a ring of 8. The merge takes the record's ring slot when it picks the
-// record, before that read. The first frame measures the clock of the read
-// from the START write, the second writes RING_RD = 7 in it. Record 6 must
-// keep its slot, which it would lose to a decision taken with the new index.
+// A RING_RD write that frees a slot of a full ring, in the clock of the
+// staging read that a record would have had. Frame 1 in a ring of 16 reads
+// record 14 from staging at a clock measured from the START write. Frame 2
+// runs the same way in a ring of 15, which is full when the merge picks
+// record 14, and the host frees record 0 at the measured clock. The slot
+// decision comes before that read, so record 14 must stay dropped and
+// unread. A decision taken with the new index would have kept it.
 task automatic test_meet_ring_rd();
-  int ring = 8, count, lag;
+  int ring = 16, count, lag, before_lag, last = ring - 2, kept = -1;
   longint second_base = RING_ADDR + 40'h10_0000;
-  longint target, read_edge, slot, stage_record;
+  longint target, read_edge, slot, stage_base, stage_last, stage_before;
   logic [31:0] records, full;
+  int unsigned words[RECORD_WORDS];
 
   set_traffic("steady");
   program_frame("dense_128x64", "low_contrast", 0, 64, 0, 1, ring, count);
-  check(count > 2 * ring, "the scene gives more records than two rings hold");
+  check(count > ring + 2, "the scene gives more records than the ring holds");
   apb_write(REG_INT_ENABLE, IRQ_DONE);
 
-  // frame 1: the ring fills at record 6
+  // frame 1: record 14 takes the last slot
   expect_model_records();
-  stage_record = staged_addr(int'(REG_STAGE_BASE_LO)) +
-      longint'(skr_model_record_stage_index(ring - 2)) * RECORD_BYTES;
+  stage_base   = staged_addr(int'(REG_STAGE_BASE_LO));
+  stage_last   = stage_base + longint'(skr_model_record_stage_index(last)) * RECORD_BYTES;
+  stage_before = stage_base + longint'(skr_model_record_stage_index(last - 1)) * RECORD_BYTES;
   take_staged_ring();
   arm_checker();
   u_mem.restart_counts();
@@ -382,23 +386,22 @@ task automatic test_meet_ring_rd();
   @(negedge clk);
   target = cycle + 6;
   timed_write(REG_CTRL, 1 << CTRL_START, target);
-  wait_done("frame 1 in a ring of 8");
-  read_edge = ar_edge_at(stage_record);
-  check(read_edge > target, "record 6 read from staging in frame 1");
+  wait_done("frame 1 in a ring of 16");
+  read_edge = ar_edge_at(stage_last);
+  check(read_edge > target, "record 14 read from staging in frame 1");
   lag = int'(read_edge - target);
-  $display("%0s: record 6 read from staging %0d clocks after the START write", test_name, lag);
+  before_lag = int'(ar_edge_at(stage_before) - target);
+  $display("%0s: record 14 read from staging %0d clocks after the START write", test_name, lag);
   reg_read(REG_CNT_RECORDS, records);
   reg_read(REG_CNT_DROP_RING_FULL, full);
   check_equal(records, ring - 1, "CNT_RECORDS of frame 1");
   check_equal(full, count - (ring - 1), "CNT_DROP_RING_FULL of frame 1");
-  expect_reg(REG_CNT_CANDIDATES, skr_model_counter(int'(REG_CNT_CANDIDATES)), '1,
-             "CNT_CANDIDATES of frame 1");
   check_counters(1);
   host_drain();
   check_equal(records_taken, ring - 1, "records taken in frame 1");
 
-  // frame 2 in another ring of 8, with the write in the clock of that read
-  set_ring(second_base, ring);
+  // frame 2 in a ring of 15, freed in the clock of that read
+  set_ring(second_base, ring - 1);
   clear_expected();
   expect_model_records();
   take_staged_ring();
@@ -413,38 +416,138 @@ task automatic test_meet_ring_rd();
   fork
     begin
       timed_write(REG_CTRL, 1 << CTRL_START, target);
-      timed_write(REG_RING_RD, ring - 1, target + lag);
+      timed_write(REG_RING_RD, 1, target + lag);
     end
   join_none
-  wait_done("frame 2 in a ring of 8");
-  read_edge = ar_edge_at(stage_record);
+  wait_done("frame 2 in a ring of 15");
   check_equal(apb_edge[int'(REG_RING_RD)], target + lag, "edge of the RING_RD write");
-  check_equal(read_edge, target + lag, "staging read of record 6 against the RING_RD write");
+  check_equal(ar_edge_at(stage_before), target + before_lag,
+              "staging read of record 13 against frame 1");
+  check_equal(ar_edge_at(stage_last), -1, "staging read of record 14, dropped before the write");
+  expect_reg(REG_ERR_INFO, 0, '1, "ERR_INFO after a RING_RD write of a held record");
+  expect_reg(REG_RING_RD, 1, '1, "RING_RD of frame 2");
 
-  // Records picked after the write see the new read index.
+  // One record picked after the write takes the freed slot.
   reg_read(REG_CNT_RECORDS, records);
   reg_read(REG_CNT_DROP_RING_FULL, full);
   $display("%0s: frame 2 made %0d records visible, %0d dropped for a full ring", test_name,
            records, full);
-  check(records >= ring - 1, $sformatf(
-        "CNT_RECORDS %0d, record 6 was refused with the written read index", records));
+  check_equal(records, ring - 1, "CNT_RECORDS of frame 2");
   check_equal(records + full, count, "records and ring-full drops of frame 2");
-  expect_reg(REG_RING_WR, records % ring, '1, "RING_WR of frame 2");
-  expect_reg(REG_RING_RD, ring - 1, '1, "RING_RD of frame 2");
+  expect_reg(REG_RING_WR, 0, '1, "RING_WR of frame 2");
   check_counters(1);
-  slot = ring_base + longint'(ring - 2) * RECORD_BYTES;
+  slot = ring_base + longint'(last) * RECORD_BYTES;
   for (int word = 0; word < RECORD_WORDS; word += 4) begin
     int unsigned beat[4];
     skr_mem_read_beat(slot + 4 * word, beat);
-    for (int part = 0; part < 4; part++)
-    if (beat[part] != expected_words[(ring-2)*RECORD_WORDS+word+part]) begin
-      check(0, $sformatf(
-            "record 6 word %0d: seen 0x%08h, expected 0x%08h",
-            word + part,
-            beat[part],
-            expected_words[(ring-2)*RECORD_WORDS+word+part]
-            ));
+    for (int part = 0; part < 4; part++) words[word+part] = beat[part];
+  end
+  for (int index = 0; index < count; index++)
+    if (record_matches(index, words)) begin
+      kept = index;
       break;
     end
-  end
+  check(kept > last, $sformatf("ring slot 14 holds record %0d, a record after 14", kept));
+  if (kept > last)
+    check(ar_edge_at(stage_base + longint'(skr_model_record_stage_index(kept)) * RECORD_BYTES
+          ) > target + lag, "the record in slot 14 read from staging after the write");
+endtask
+
+// B handshakes, in the order of the AW handshakes they answer.
+longint b_edges[$];
+
+always @(negedge clk) if (bvalid === 1'b1 && bready === 1'b1) b_edges.push_back(cycle + 1);
+
+// The edge of the last write response of ring record index, or -1.
+function automatic longint ring_visible_edge(int index);
+  longint slot = ring_base + longint'(index) * RECORD_BYTES;
+  int last_burst = -1;
+  foreach (aw_log[burst])
+  if (aw_log[burst].addr >= slot && aw_log[burst].addr < slot + RECORD_BYTES) last_burst = burst;
+  return last_burst >= 0 && last_burst < b_edges.size() ? b_edges[last_burst] : -1;
+endfunction
+
+// RING_RD writes in the clock RING_WR advances. Frame 1 measures the edges
+// at which records 3 and 5 become visible. Frame 2 runs the same way in a
+// new ring, writes RING_RD = 4 in the clock record 3 becomes visible, which
+// names a record the host cannot yet hold, and RING_RD = 5 in the clock
+// record 5 becomes visible, which frees records 0 to 4.
+task automatic test_ring_rd_visible();
+  int ring = 128, count;
+  int first = 3, second = 5;
+  longint second_base = RING_ADDR + 40'h10_0000;
+  longint target, first_edge, second_edge, first_write = -1;
+  int first_lag, second_lag;
+  logic [31:0] records, errors;
+
+  set_traffic("steady");
+  program_frame("dense_128x64", "low_contrast", 0, 64, 0, 1, ring, count);
+  check(count > second + 1 && count < ring, "the scene fills part of the ring");
+  apb_write(REG_INT_ENABLE, IRQ_DONE);
+
+  // frame 1: edges of the visible index
+  expect_model_records();
+  take_staged_ring();
+  arm_checker();
+  u_mem.restart_counts();
+  apb_write(REG_INT_STATUS, IRQ_DONE);
+  aw_log.delete();
+  b_edges.delete();
+  axi_quiet   = 0;
+  start_cycle = u_mem.cycle;
+  @(negedge clk);
+  target = cycle + 6;
+  timed_write(REG_CTRL, 1 << CTRL_START, target);
+  wait_done("frame 1");
+  first_edge  = ring_visible_edge(first);
+  second_edge = ring_visible_edge(second);
+  check(first_edge > target && second_edge > first_edge + 8, $sformatf(
+        "records 3 and 5 visible at edges %0d and %0d", first_edge, second_edge));
+  first_lag  = int'(first_edge - target);
+  second_lag = int'(second_edge - target);
+  $display("%0s: records 3 and 5 visible %0d and %0d clocks after the START write", test_name,
+           first_lag, second_lag);
+  check_clean_end(count);
+
+  // frame 2 with both writes
+  set_ring(second_base, ring);
+  clear_expected();
+  expect_model_records();
+  take_staged_ring();
+  arm_checker();
+  u_mem.restart_counts();
+  apb_write(REG_INT_STATUS, IRQ_DONE);
+  apb_write(REG_ERR_INFO, '1);
+  aw_log.delete();
+  b_edges.delete();
+  axi_quiet   = 0;
+  start_cycle = u_mem.cycle;
+  @(negedge clk);
+  target = cycle + 6;
+  fork
+    begin
+      timed_write(REG_CTRL, 1 << CTRL_START, target);
+      timed_write(REG_RING_RD, first + 1, target + first_lag);
+      first_write = apb_edge[int'(REG_RING_RD)];
+      timed_write(REG_RING_RD, second, target + second_lag);
+    end
+  join_none
+  wait_done("frame 2");
+  check_equal(ring_visible_edge(first), target + first_lag, "edge at which record 3 is visible");
+  check_equal(ring_visible_edge(second), target + second_lag, "edge at which record 5 is visible");
+  check_equal(first_write, target + first_lag, "edge of the RING_RD write of 4");
+  check_equal(apb_edge[int'(REG_RING_RD)], target + second_lag, "edge of the RING_RD write of 5");
+  reg_read(REG_ERR_INFO, errors);
+  check_equal(errors, 1 << ERR_RD_INDEX, "ERR_INFO after the two RING_RD writes");
+  expect_reg(REG_INT_STATUS, IRQ_DONE | IRQ_ERROR, '1, "INT_STATUS after the two writes");
+  expect_reg(REG_RING_RD, second, '1, "RING_RD after the two writes");
+  reg_read(REG_CNT_RECORDS, records);
+  check_equal(records, count, "CNT_RECORDS of frame 2");
+
+  // records 0 to 4 were freed unread, and the host takes the rest from 5
+  for (int index = 0; index < second; index++) take_record(index);
+  host_read = second;
+  apb_write(REG_ERR_INFO, '1);
+  apb_write(REG_INT_STATUS, IRQ_ERROR);
+  check_clean_end(count);
 endtask
