@@ -2,7 +2,7 @@
 TOP_BUILD ?= $(BUILD)/top
 TOP_CASES ?= $(ROOT)/dv/tests/cases
 TOP_SEED ?= 1
-TOP_LISTS := $(ROOT)/rtl/skr_sift.f $(ROOT)/rtl/macros/macros.f $(ROOT)/dv/tb/tb.f
+TOP_LISTS := $(ROOT)/rtl/skr_sift.f $(ROOT)/rtl/macros/macros.f $(ROOT)/dv/tb/tb.f $(ROOT)/dv/formal/props.f
 TOP_VERILATOR ?= verilator
 
 # The same scene at every legal stripe width, each against the model's single order.

@@ -13,8 +13,9 @@ DESC_CASES ?= dv/tests/cases
 DESC_UNIT_DIR := dv/unit/desc
 DESC_PACKAGES := rtl/pkg/skr_pkg.sv rtl/refine/skr_kp_tables_pkg.sv
 DESC_LISTS = $(DESC_BUILD)/packages.f rtl/macros/macros.f rtl/common/common.f rtl/arith/arith.f \
-  rtl/desc/desc.f $(DESC_UNIT_DIR)/tb_skr_desc.f
-DESC_RTL := $(DESC_PACKAGES) $(wildcard rtl/arith/*.sv rtl/common/*.sv rtl/desc/*.sv rtl/desc/desc.f)
+  rtl/desc/desc.f dv/formal/props.f $(DESC_UNIT_DIR)/tb_skr_desc.f
+DESC_RTL := $(DESC_PACKAGES) $(wildcard rtl/arith/*.sv rtl/common/*.sv rtl/desc/*.sv rtl/desc/desc.f) \
+  $(wildcard dv/formal/*_props.sv dv/formal/props_bind.sv dv/formal/props.f)
 desc_plusargs = +SEED=$(DESC_SEED) +JOBS=$(1) +CASES=$(abspath $(DESC_CASES))
 
 UNIT_COVERAGE += $(UNIT_COVERAGE_DIR)/desc.dat

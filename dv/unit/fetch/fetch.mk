@@ -6,7 +6,7 @@ endif
 FETCH_UNIT_DIR := dv/unit/fetch
 FETCH_BUILD_DIR ?= $(or $(BUILD),build)/unit/fetch
 FETCH_SEED ?= 1
-FETCH_LISTS := rtl/macros/macros.f rtl/common/common.f rtl/fetch/fetch.f
+FETCH_LISTS := rtl/macros/macros.f rtl/common/common.f rtl/fetch/fetch.f dv/formal/props.f
 FETCH_PKG := rtl/pkg/skr_pkg.sv
 FETCH_VERILATOR_FLAGS ?=
 

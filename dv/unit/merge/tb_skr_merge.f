@@ -4,4 +4,5 @@
 ../../../rtl/fetch/skr_axi_wr_arb.sv
 ../../../rtl/fetch/skr_ring_writer.sv
 -F ../../../rtl/merge/merge.f
+-F ../../formal/props.f
 tb_skr_merge.sv

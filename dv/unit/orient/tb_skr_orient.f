@@ -7,4 +7,5 @@
 ../../../rtl/refine/skr_recip.sv
 -F ../../../rtl/arith/arith.f
 -F ../../../rtl/orient/orient.f
+-F ../../formal/props.f
 tb_skr_orient.sv

@@ -10,7 +10,8 @@ SELECT_BUILD_DIR ?= $(or $(BUILD),build)/unit/select
 SELECT_SEED ?= 1
 SELECT_LIST := $(SELECT_UNIT_DIR)/tb_skr_select.f
 SELECT_VERILATOR_DIR := $(SELECT_BUILD_DIR)/verilator
-SELECT_RTL := rtl/pkg/skr_pkg.sv $(wildcard rtl/common/*.sv rtl/select/*.sv rtl/select/select.f)
+SELECT_RTL := rtl/pkg/skr_pkg.sv $(wildcard rtl/common/*.sv rtl/select/*.sv rtl/select/select.f) \
+  $(wildcard dv/formal/*_props.sv dv/formal/props_bind.sv dv/formal/props.f)
 SELECT_TB := $(wildcard $(SELECT_UNIT_DIR)/*.sv) $(SELECT_LIST)
 SELECT_PLUSARGS = +SEED=$(SELECT_SEED)
 

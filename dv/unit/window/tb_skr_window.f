@@ -4,4 +4,5 @@
 -F ../../../rtl/common/common.f
 ../../../rtl/seq/skr_freeze.sv
 -F ../../../rtl/window/window.f
+-F ../../formal/props.f
 tb_skr_window.sv

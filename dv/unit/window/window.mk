@@ -11,7 +11,8 @@ WINDOW_SEED ?= 1
 WINDOW_CASES ?= dv/tests/cases
 WINDOW_LIST := $(WINDOW_UNIT_DIR)/tb_skr_window.f
 WINDOW_VERILATOR_DIR := $(WINDOW_BUILD_DIR)/verilator
-WINDOW_RTL := rtl/pkg/skr_pkg.sv rtl/seq/skr_freeze.sv $(wildcard rtl/common/*.sv rtl/window/*.sv rtl/window/window.f)
+WINDOW_RTL := rtl/pkg/skr_pkg.sv rtl/seq/skr_freeze.sv $(wildcard rtl/common/*.sv rtl/window/*.sv rtl/window/window.f) \
+  $(wildcard dv/formal/*_props.sv dv/formal/props_bind.sv dv/formal/props.f)
 WINDOW_PLUSARGS = +SEED=$(WINDOW_SEED) +CASES=$(abspath $(WINDOW_CASES))
 
 # A run passes when it exits 0 and its summary line counts samples and no failure.
