@@ -135,6 +135,7 @@ module fv_merge_pick
       .i_picked_index(picked_index),
       .i_heads       (heads),
       .i_fresh       (fresh),
+      .i_pick_open   (active_r && i_room),
       .i_choose      (i_choose)
   );
 
@@ -304,6 +305,41 @@ module fv_merge_pick
     if (u_heads.head_valid_r[seg]) return head_index[seg];
     return seg_last(seg) + 1'b1;
   endfunction
+
+  // Picks made so far, from the bound of every segment, and the one being refreshed.
+  stage_index_t picked_total;
+
+  always_comb begin
+    picked_total = '0;
+    for (int seg = 0; seg < MAX_STRIPES; seg++) begin
+      if (seg < int'(stripes_r)) picked_total += picked_bound(seg) - seg_first_r[seg];
+    end
+  end
+
+  // The wait for a pick is no longer than the clocks since the last pick or the merge
+  // start, which the refresh steps and the tree's tokens count.
+  logic [2:0] wait_most;
+
+  always_comb begin
+    if (u_heads.step1_r) wait_most = 3'd0;
+    else if (u_heads.step2_r) wait_most = 3'd1;
+    else if (!u_tree.token_r[0]) wait_most = 3'd2;
+    else if (!u_tree.token_r[1]) wait_most = 3'd3;
+    else if (!u_tree.token_r[2]) wait_most = 3'd4;
+    else wait_most = 3'd5;
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      if (!merging_r)
+        assert ((u_props.picks_r == '0) && (u_props.wait_r == '0));
+        else begin
+          assert (u_props.picks_r == picked_total + stage_index_t'(u_heads.step1_r));
+          assert (u_props.wait_r <= wait_most);
+        assert (u_heads.fresh_r == !refreshing);
+        end
+    end
+  end
 
   always_comb begin
     if (i_rst_n && merging_r) begin

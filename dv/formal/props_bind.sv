@@ -110,18 +110,19 @@ bind skr_freeze skr_freeze_props #(
     .i_freeze(o_freeze)
 );
 
-bind skr_merge_heads skr_merge_heads_props u_merge_heads_props (
+bind skr_merge skr_merge_heads_props u_merge_heads_props (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_pass_start  (i_pass_start),
-    .i_stage       (i_stage),
-    .i_stage_row   (i_stage_row),
-    .i_segment_open(i_segment_open),
-    .i_pick        (i_pick),
-    .i_pick_segment(i_pick_segment),
-    .i_picked      (o_picked),
-    .i_picked_index(o_picked_index),
-    .i_heads       (o_heads),
-    .i_fresh       (o_fresh),
+    .i_stage       (stage),
+    .i_stage_row   (stage_row),
+    .i_segment_open(segment_open),
+    .i_pick        (pick),
+    .i_pick_segment(pick_segment),
+    .i_picked      (picked),
+    .i_picked_index(picked_index),
+    .i_heads       (heads),
+    .i_fresh       (fresh),
+    .i_pick_open   (active_r && read_room && !i_stop && !overflow),
     .i_choose      (1'b1)
 );

@@ -14,8 +14,12 @@ module skr_merge_heads_props
     input logic [STAGE_INDEX_W-1:0] i_picked_index,
     input logic [MAX_SEGMENTS-1:0][DIM_W:0] i_heads,  // empty flag over the row
     input logic i_fresh,
+    input logic i_pick_open,  // merging, with read room, not stopped or overflowed
     input logic i_choose  // follow the record staged in this clock
 );
+
+  localparam int unsigned PICK_CLOCKS = 6;  // pick, head refresh and the tree's three stages
+  localparam int unsigned WAIT_W = $clog2(PICK_CLOCKS);
 
   typedef logic [SEGMENT_W-1:0] segment_t;
   typedef logic [STAGE_INDEX_W-1:0] stage_index_t;
@@ -85,6 +89,25 @@ module skr_merge_heads_props
     end
   end
 
+  // PROGRESS
+  // Clocks in a row in which the merge could pick, holds a record not yet picked and
+  // does not pick.
+  stage_index_t              picks_r;
+  logic                      waiting;
+  logic         [WAIT_W-1:0] wait_r;
+
+  assign waiting = i_pick_open && (picks_r != stage_index_r) && !i_pick;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_pass_start) picks_r <= '0;
+    else if (i_pick) picks_r <= picks_r + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_pass_start || !waiting) wait_r <= '0;
+    else wait_r <= wait_r + 1'b1;
+  end
+
   // CHOSEN RECORD
   // One staged record is followed and must be picked exactly once, with its own row
   // and segment. The choice is free, so every record is covered.
@@ -132,7 +155,9 @@ module skr_merge_heads_props
       assert (pick_sorted);
       assert (pick_true);
       assert (all_picked);
+      assert (!waiting || (32'(wait_r) < PICK_CLOCKS - 1));
       cover (follow_r && picked_once_r && all_empty && (chosen_r.index != '0));
+      cover (i_pick && (picks_r != '0) && (32'(wait_r) == PICK_CLOCKS - 2));
       cover (i_picked && last_valid_r && (picked.row == last_r.row) &&
              (picked.segment != last_r.segment));
     end
@@ -153,6 +178,10 @@ module skr_merge_heads_props
   a_pick_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_true && all_picked)
   else $error("skr_merge_heads_props: staged record not picked exactly once");
+
+  a_pick_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting |-> 32'(wait_r) < PICK_CLOCKS - 1)
+  else $error("skr_merge_heads_props: no pick within the bound while the merge could pick");
 `endif
 
 endmodule

@@ -305,6 +305,7 @@ module skr_ring_writer_props
       assert (!i_rec_take || (slots != '0));
       assert ((taken_r == '0) || i_aw_valid);
       assert (!(aw_taken && rec_first) || (taken_r != '0));
+      assert ((taken_r == '0) || !i_aw_ready || (aw_taken && rec_first));
       assert (!i_aw_valid || in_ring);
       assert (!i_aw_valid || (first_at_slot && second_at_page && split_at_page));
       assert ((i_w_valid && i_w_ready) == (i_beat_valid && i_beat_ready));
@@ -354,6 +355,13 @@ module skr_ring_writer_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (taken_r == '0 || i_aw_valid) && (!(aw_taken && rec_first) || taken_r != '0))
   else $error("skr_ring_writer_props: first burst not on AW the clock after its record");
+
+  // A taken record's first burst is accepted in the clock after the take when AW is
+  // ready then, and in the first later clock in which it is.
+  a_aw_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      taken_r != '0 && i_aw_ready |-> aw_taken && rec_first)
+  else $error("skr_ring_writer_props: taken record not on AW in the first clock AW was ready");
 
   a_in_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_aw_valid |-> in_ring)
