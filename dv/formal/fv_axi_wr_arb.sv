@@ -210,4 +210,111 @@ module fv_axi_wr_arb
     if (i_rst_n && i_axi_bvalid) assume ((pend_b > pend_aw) && (pend_b > pend_w));
   end
 
+  // INDUCTION INVARIANTS
+  // The order queues, the writers' length queues and the arbiter's registers are tied
+  // to the property model here, so that the proof closes by induction at a small depth.
+  // The queue positions wrap by truncation, which needs queues of four entries.
+  localparam int unsigned ORDER_DEPTH = 4;
+
+  typedef logic [1:0] slot_t;
+
+  function automatic slot_t slot_after(input slot_t slot, input int unsigned steps);
+    return slot_t'(32'(slot) + steps);
+  endfunction
+
+  logic        [ORDER_DEPTH-1:0] w_owner;  // W queue from its head
+  logic        [ORDER_DEPTH-1:0] b_owner;  // B queue from its head
+  int unsigned                   w_count;
+  int unsigned                   b_count;
+  int unsigned                   base_queued;
+  int unsigned                   ring_queued;
+  int unsigned                   same_ahead;  // bursts of the chosen owner ahead of it on W
+
+  always_comb begin
+    w_count = 32'(u_arb.u_w_order.count_r);
+    b_count = 32'(u_arb.u_b_order.count_r);
+    base_queued = 0;
+    ring_queued = 0;
+    same_ahead = 0;
+    for (int unsigned pos = 0; pos < ORDER_DEPTH; pos++) begin
+      w_owner[pos] = u_arb.u_w_order.g_flops.mem[slot_after(u_arb.u_w_order.g_flops.rd_ptr_r, pos)];
+      b_owner[pos] = u_arb.u_b_order.g_flops.mem[slot_after(u_arb.u_b_order.g_flops.rd_ptr_r, pos)];
+      if (pos < w_count) begin
+        if (w_owner[pos]) ring_queued++;
+        else base_queued++;
+        if ((pos < 32'(u_props.w_ahead_r)) && (w_owner[pos] == u_props.owner_r)) same_ahead++;
+      end
+    end
+  end
+
+  logic                 chosen_beat_zero;
+  logic [AXI_LEN_W-1:0] chosen_len;
+  logic [AXI_LEN_W-1:0] chosen_beat;
+
+  always_comb begin
+    if (u_props.owner_r) begin
+      chosen_len  = u_ring.len_r[same_ahead[1:0]];
+      chosen_beat = u_ring.beat_r;
+    end else begin
+      chosen_len  = u_base.len_r[same_ahead[1:0]];
+      chosen_beat = u_base.beat_r;
+    end
+    chosen_beat_zero = (u_props.w_ahead_r == '0) || (u_props.beats_r == '0);
+  end
+
+  initial begin
+    assert (MAX_BURSTS == ORDER_DEPTH);
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      // queues
+      assert (w_count == 32'(pend_w));
+      assert (b_count == 32'(pend_b));
+      assert ((pend_w <= pend_b) && (b_count <= ORDER_DEPTH));
+      assert (u_arb.u_w_order.g_flops.wr_ptr_r == slot_after(
+          u_arb.u_w_order.g_flops.rd_ptr_r, w_count
+      ));
+      assert (u_arb.u_b_order.g_flops.wr_ptr_r == slot_after(
+          u_arb.u_b_order.g_flops.rd_ptr_r, b_count
+      ));
+      for (int unsigned pos = 0; pos < ORDER_DEPTH; pos++) begin
+        if (pos < w_count) assert (w_owner[pos] == b_owner[pos+b_count-w_count]);
+      end
+
+      // writers
+      assert (32'(u_base.count_r) == base_queued);
+      assert (32'(u_ring.count_r) == ring_queued);
+      if ((w_count == 0) || w_owner[0]) assert (u_base.beat_r == '0);
+      if ((w_count == 0) || !w_owner[0]) assert (u_ring.beat_r == '0);
+      if (u_base.count_r != '0) assert (u_base.beat_r <= u_base.len_r[0]);
+      if (u_ring.count_r != '0) assert (u_ring.beat_r <= u_ring.len_r[0]);
+
+      // address register and fairness
+      if (u_props.base_passed_r) assert (u_arb.last_owner_r == 1'b1);
+      if (u_props.ring_passed_r) assert (u_arb.last_owner_r == 1'b0);
+
+      // chosen burst
+      if (u_props.follow_r) begin
+        assert (32'(u_props.b_ahead_r) < b_count);
+        assert (b_owner[u_props.b_ahead_r[1:0]] == u_props.owner_r);
+        if (u_props.w_wait_r) begin
+          assert (32'(u_props.w_ahead_r) < w_count);
+          assert (32'(u_props.b_ahead_r) == b_count - w_count + 32'(u_props.w_ahead_r));
+          assert (chosen_len == u_props.len_r);
+          assert (chosen_beat_zero);
+          if (u_props.w_ahead_r == '0) assert (chosen_beat == u_props.beats_r);
+        end else begin
+          assert (32'(u_props.b_ahead_r) < b_count - w_count);
+        end
+        if (u_props.aw_wait_r) begin
+          assert ((u_props.aw_ahead_r == '0) && (pend_aw == 1));
+          assert (32'(u_props.b_ahead_r) == b_count - 1);
+          assert ((u_arb.awaddr_r == u_props.addr_r) && (u_arb.awlen_r == u_props.len_r));
+          if (u_props.w_wait_r) assert (32'(u_props.w_ahead_r) == w_count - 1);
+        end
+      end
+    end
+  end
+
 endmodule

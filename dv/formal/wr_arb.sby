@@ -4,11 +4,12 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 30
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc boolector
 
 [script]
