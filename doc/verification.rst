@@ -336,23 +336,27 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on small instances of the units where a
 fault hides best from simulation: the order and ownership of queued words,
-bursts and records, the ring rules and the merge's pick order. It prints one
-line per proof with its result, method and depth, and fails when a proof
-fails, stays undecided, runs out of time (``FORMAL_TIMEOUT``, 2,400 s) or
-does not start. Cover tasks run with the proofs and must reach every
-``cover`` of their property module, which shows that the properties are not
-met vacuously.
+bursts and records, the ring rules, the merge's pick order and the progress
+of both. It prints one line per proof with its result, method, depth and
+time, and fails when a proof fails, stays undecided, runs out of time
+(``FORMAL_TIMEOUT``, 600 s) or does not start. Cover tasks run with the
+proofs and must reach every ``cover`` of their property module, which shows
+that the properties are not met vacuously. The target is part of the
+checks of every change.
 
 Each proof has a wrapper in ``dv/formal`` (``fv_*``) that drives the unit's
 inputs freely within its rules of use, and a property module
 (``skr_*_props``) that holds every property twice: as an immediate
 assertion, the form that Yosys reads, and as a concurrent assertion for
 simulation. ``dv/formal/props_bind.sv`` binds the property modules into
-every instance of their units, and ``dv/formal/props.f`` lists them for a
-simulation. The fetch unit tests and the top-level tests do not yet compile
-that list: bound into the top-level tests, the ring writer's property that
-the visible index never passes the issued one fails in ``meet_ring_rd``,
-and the cause is not yet known.
+every instance of their units, and ``dv/formal/props.f`` lists them. The
+top-level tests and the unit tests that hold a bound unit (fetch, merge,
+window, orientation, descriptor, refiner and selector) compile that list,
+in the simulator and in Verilator alike, so a property that fails in any
+of them fails the test. The capture proof of the detector has no property
+module, because its two properties are the capture control's own
+assertions (``a_no_lost_candidate``) and the candidate queue's overflow
+assertion, which every detector and top-level test runs.
 
 We check order by following one item that the solver chooses freely (a
 pushed word, a granted burst, a record, a staged record) together with the
@@ -378,15 +382,18 @@ as soon as the previous one has left.
        the owner of the oldest burst without one, the error flags, no writer
        passed over twice, and a request that waits only while AW is busy or
        a burst limit is reached
-     - PDR, unbounded, with 4 bursts awaiting a response and bursts of 1 to
-       16 beats
+     - k-induction, depth 3, with 4 bursts awaiting a response and bursts
+       of 1 to 16 beats
    * - ``skr_ring_writer``
      - the slot rule and the ring-full drop, at most size - 1 records held,
        a visible index that never passes the issued one and moves only when
        the next record's responses were all OKAY and no earlier record
        failed, every burst inside the ring at its slot and split only at
        4 KB, a taken record on AW in the next clock, and beats that pass
-       from the copy buffer to W unchanged, each burst as long as its AW
+       from the copy buffer to W unchanged, each burst as long as its AW.
+       Progress: a taken record's first burst is accepted in the first
+       clock after the take in which AW is ready, so within one clock
+       while AW stays ready (``a_aw_progress``)
      - k-induction, depth 6, with rings of 2 to 6 records at any base, 4
        bursts awaiting a response, both record sizes
    * - ``skr_freeze``
@@ -397,8 +404,12 @@ as soon as the previous one has left.
        ``skr_merge`` does
      - picks sorted by row, then segment, then staging order, every staged
        record picked exactly once with its own row and segment, and no pick
-       of an empty segment
-     - k-induction, depth 8, with up to 6 records in 3 segments a pass
+       of an empty segment. Progress: in every 6 clocks in a row in which
+       the merge holds a staged record not yet picked, is merging, has read
+       room and is neither stopped nor overflowed, it picks at least once
+       (``a_pick_progress``). The 6 clocks are the pick, two clocks of head
+       refresh and the three stages of the min tree
+     - k-induction, depth 4, with up to 6 records in 3 segments a pass
    * - ``skr_capture_ctrl``
      - no candidate leaves capture unwritten, and the queue never overflows
      - PDR, unbounded
@@ -417,7 +428,9 @@ named.
   lasts one clock, comes while the ring writer is idle and without a slot
   request or an offered record, and clears the read index (the sequencer's
   and the register file's tests).
-- The host moves the read index forward and never past ``RING_WR``.
+- The host moves the read index forward and never past ``RING_WR``. The
+  register file ignores any other write (``a_rd_index_held`` of
+  ``skr_regs``, and the top-level test ``ring_rd_visible``).
 - A stop lasts until its rewind, which comes while the ring writer is idle
   (the sequencer's test and the ring writer's own assertion).
 - The copy buffer offers a record only for a taken slot (the merge's unit
@@ -428,7 +441,15 @@ named.
 
 In the proofs the RAM wrappers are replaced by small models with the same
 read timing (``fv_ram_1r1w.sv``, ``fv_ram_sp.sv``), and the key store keeps
-8 words, which the proof's record limit stays below. The ring writer and
-merge proofs close by induction only with invariants that tie the unit's
-registers to the property model, in ``fv_ring_writer.sv`` and
-``fv_merge_pick.sv``. They must follow the unit when it changes.
+8 words, which the proof's record limit stays below. The write arbiter,
+ring writer and merge proofs close by induction only with invariants that
+tie the unit's registers to the property model, in ``fv_axi_wr_arb.sv``,
+``fv_ring_writer.sv`` and ``fv_merge_pick.sv``. They must follow the unit
+when it changes.
+
+The write arbiter's proof closes by k-induction at depth 3 rather than
+by PDR. PDR shares its time among the properties by the clock, so its run
+time followed the load of the machine (440 s on a loaded one). The merge's
+pick proof closes at depth 4, where its base case at depth 8 had run for
+over seven minutes. The FIFO, freeze and capture proofs keep PDR, which
+closes each of them within a minute.

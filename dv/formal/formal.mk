@@ -2,7 +2,7 @@
 FORMAL_DIR := $(ROOT)/dv/formal
 FORMAL_BUILD ?= $(BUILD)/formal
 FORMAL_SBY ?= sby
-FORMAL_TIMEOUT ?= 2400
+FORMAL_TIMEOUT ?= 600
 
 # Each .sby file here lists its tasks. A proof is named by file and task, and cover
 # tasks show that what the properties check is reachable.
