@@ -157,7 +157,7 @@ module skr_merge_heads_props
       assert (all_picked);
       assert (!waiting || (32'(wait_r) < PICK_CLOCKS - 1));
       cover (follow_r && picked_once_r && all_empty && (chosen_r.index != '0));
-      cover (i_pick && (picks_r != '0) && (32'(wait_r) == PICK_CLOCKS - 2));
+      cover (i_pick && (picks_r != '0) && (32'(wait_r) == PICK_CLOCKS - 1));
       cover (i_picked && last_valid_r && (picked.row == last_r.row) &&
              (picked.segment != last_r.segment));
     end
