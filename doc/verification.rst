@@ -408,7 +408,8 @@ as soon as the previous one has left.
        the merge holds a staged record not yet picked, is merging, has read
        room and is neither stopped nor overflowed, it picks at least once
        (``a_pick_progress``). The 6 clocks are the pick, two clocks of head
-       refresh and the three stages of the min tree
+       refresh and the three stages of the min tree, and a cover reaches a
+       pick on the sixth, so the bound is exact
      - k-induction, depth 4, with up to 6 records in 3 segments a pass
    * - ``skr_capture_ctrl``
      - no candidate leaves capture unwritten, and the queue never overflows
