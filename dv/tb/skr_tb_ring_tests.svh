@@ -396,6 +396,8 @@ task automatic test_meet_ring_rd();
   reg_read(REG_CNT_DROP_RING_FULL, full);
   check_equal(records, ring - 1, "CNT_RECORDS of frame 1");
   check_equal(full, count - (ring - 1), "CNT_DROP_RING_FULL of frame 1");
+  expect_reg(REG_CNT_CANDIDATES, skr_model_counter(int'(REG_CNT_CANDIDATES)), '1,
+             "CNT_CANDIDATES of frame 1");
   check_counters(1);
   host_drain();
   check_equal(records_taken, ring - 1, "records taken in frame 1");
