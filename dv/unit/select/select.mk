@@ -12,7 +12,8 @@ SELECT_LIST := $(SELECT_UNIT_DIR)/tb_skr_select.f
 SELECT_VERILATOR_DIR := $(SELECT_BUILD_DIR)/verilator
 SELECT_RTL := rtl/pkg/skr_pkg.sv $(wildcard rtl/common/*.sv rtl/select/*.sv rtl/select/select.f) \
   rtl/seq/skr_select_ctrl.sv rtl/seq/skr_kp_queue.sv \
-  rtl/seq/skr_cand_rows.sv
+  rtl/seq/skr_cand_rows.sv \
+  $(wildcard dv/formal/*_props.sv dv/formal/props_bind.sv dv/formal/props.f)
 SELECT_TB := $(wildcard $(SELECT_UNIT_DIR)/*.sv) $(SELECT_LIST)
 SELECT_PLUSARGS = +SEED=$(SELECT_SEED)
 
