@@ -41,9 +41,8 @@ module skr_base_writer
   localparam int unsigned BEAT_W = AXI_DATA_W + AXI_STRB_W;
   localparam int unsigned ROW_W_BITS = AXI_ADDR_W + SEG_BEATS_W;
   localparam int unsigned LEN_FIFO_DEPTH = 4;
-  localparam int unsigned LEN_W = $clog2(AXI_MAX_BEATS + 1);
+  localparam int unsigned LEN_W = BURST_BEATS_W;
   localparam int unsigned PAGE_W = AXI_ADDR_W - 12;
-  localparam int unsigned PAGE_BEATS = AXI_BOUNDARY / BEAT_BYTES;
   localparam int unsigned BEAT_CNT_W = $clog2(BEAT_DEPTH + 1);
   localparam int unsigned ROW_CNT_W = $clog2(ROW_DEPTH + 1);
   localparam int unsigned OUTSTANDING_W = 8;
@@ -229,12 +228,10 @@ module skr_base_writer
   // BURSTS
   logic                           row_active_r;
   logic       [       PAGE_W-1:0] page_r;
-  logic       [              7:0] page_beat_r;
+  page_beat_t                     page_beat_r;
   seg_beats_t                     beats_left_r;
   logic       [   BEAT_CNT_W-1:0] ready_beats_r;  // buffered beats not yet given to a burst
-  logic       [        LEN_W-1:0] len_max;
   logic       [        LEN_W-1:0] len;
-  logic       [              8:0] to_boundary;
   logic       [              8:0] beat_sum;
   logic                           issue;
   logic                           row_done;
@@ -250,10 +247,7 @@ module skr_base_writer
   assign row_start = row_head[AXI_ADDR_W-1:0];
   assign row_pop = !row_active_r && !row_empty && !i_stop;
 
-  assign to_boundary = 9'(PAGE_BEATS) - {1'b0, page_beat_r};
-  assign len_max = (beats_left_r < seg_beats_t'(AXI_MAX_BEATS)) ? LEN_W'(beats_left_r) :
-      LEN_W'(AXI_MAX_BEATS);
-  assign len = (to_boundary < 9'(len_max)) ? LEN_W'(to_boundary) : len_max;
+  assign len = burst_beats(page_beat_r, BEATS_LEFT_W'(beats_left_r));
   assign beat_sum = {1'b0, page_beat_r} + 9'(len);
   assign issue = row_active_r && !i_stop && !len_full && (!aw_valid_r || i_aw_ready) &&
       (ready_beats_r >= BEAT_CNT_W'(len)) && (outstanding_r != '1);

@@ -26,14 +26,11 @@ module skr_fetch_issue
   localparam int unsigned SPLIT = 20;
   localparam int unsigned OUTSTANDING_W = $clog2(AXI_MAX_READS + 1);
   localparam int unsigned COL_BYTE_W = 14;  // byte offset of a column in a 16-bit row
-  localparam int unsigned PAGE_BEATS = AXI_BOUNDARY / BEAT_BYTES;  // 256
-  localparam int unsigned PAGE_BEAT_W = $clog2(PAGE_BEATS);
-  localparam int unsigned LEN_W = $clog2(AXI_MAX_BEATS + 1);
+  localparam int unsigned LEN_W = BURST_BEATS_W;
   localparam int unsigned SPACE_MIN = BUF_BEATS - AXI_MAX_BEATS;
   localparam row_t FIRST_ROW = row_t'(-signed'(FILTER_REACH));
 
   typedef logic [PAGE_W-1:0] page_t;
-  typedef logic [PAGE_BEAT_W-1:0] page_beat_t;
 
   // COMMAND INTAKE
   logic accept;
@@ -135,9 +132,7 @@ module skr_fetch_issue
   page_t                          page_r;
   page_beat_t                     page_beat_r;
   row_beats_t                     beats_left_r;
-  logic       [        LEN_W-1:0] len_max;
   logic       [        LEN_W-1:0] len;
-  logic       [              8:0] to_boundary;
   logic       [              8:0] beat_sum;
   addr_t                          row_start;
   logic                           issue;
@@ -151,10 +146,7 @@ module skr_fetch_issue
   addr_t                          araddr_r;
   logic       [    AXI_LEN_W-1:0] arlen_r;
 
-  assign to_boundary = 9'(PAGE_BEATS) - {1'b0, page_beat_r};
-  assign len_max = (beats_left_r < row_beats_t'(AXI_MAX_BEATS)) ? LEN_W'(beats_left_r) :
-      LEN_W'(AXI_MAX_BEATS);
-  assign len = (to_boundary < 9'(len_max)) ? LEN_W'(to_boundary) : len_max;
+  assign len = burst_beats(page_beat_r, BEATS_LEFT_W'(beats_left_r));
   assign beat_sum = {1'b0, page_beat_r} + 9'(len);
 
   // Space is judged on the previous clock's free point, which only lags, so the

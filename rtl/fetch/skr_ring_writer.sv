@@ -50,7 +50,6 @@ module skr_ring_writer
   localparam int unsigned RING_REC_BYTES = RING_BEATS * BEAT_BYTES;
   localparam int unsigned REC_OFFSET_W = 24;  // byte offset of a record in the ring
   localparam int unsigned BEAT_CNT_W = $clog2(RING_BEATS + 1);
-  localparam int unsigned PAGE_BEATS = AXI_BOUNDARY / BEAT_BYTES;
   localparam int unsigned RESP_CNT_W = $clog2(MAX_BURSTS + 1);
   localparam int unsigned PLAN_DEPTH = 2;
   localparam int unsigned ADDR_CLOCKS = 2;  // offset to a settled address and split
@@ -101,16 +100,13 @@ module skr_ring_writer
   addr_t                                   rec_addr_r;
   beat_cnt_t                               first_beats;
   beat_cnt_t                               first_beats_r;
-  logic        [                      8:0] to_boundary;
   logic        [$clog2(ADDR_CLOCKS+1)-1:0] addr_age_r;
   logic                                    addr_ready;
 
   assign write_next = index_after(write_index_r, i_ring_size);
   assign write_offset_next = (write_next == '0) ? '0 :
       write_offset_r + rec_offset_t'(RING_REC_BYTES);
-  assign to_boundary = 9'(PAGE_BEATS) - {1'b0, low_r[11:4]};
-  assign first_beats = (to_boundary < 9'(RING_BEATS)) ? BEAT_CNT_W'(to_boundary) :
-      BEAT_CNT_W'(RING_BEATS);
+  assign first_beats = BEAT_CNT_W'(burst_beats(low_r[11:4], BEATS_LEFT_W'(RING_BEATS)));
   assign addr_ready = (32'(addr_age_r) == ADDR_CLOCKS);
 
   always_ff @(posedge i_clk) begin

@@ -41,7 +41,6 @@ module skr_merge_read
   localparam int unsigned BUF_BEATS = COPY_SLOTS * COPY_BEATS;
   localparam int unsigned BUF_ADDR_W = $clog2(BUF_BEATS);
   localparam int unsigned BEAT_CNT_W = $clog2(COPY_BEATS + 1);
-  localparam int unsigned PAGE_BEATS = AXI_BOUNDARY / BEAT_BYTES;
   localparam int unsigned READ_CNT_W = $clog2(AXI_MAX_READS + 1);
   localparam int unsigned USED_W = $clog2(COPY_SLOTS + 1);
   localparam int unsigned OUT_DEPTH = 2 * COPY_BEATS + 2;  // one record on W and the next
@@ -100,7 +99,6 @@ module skr_merge_read
   record_offset_t                     offset_r;
   logic           [RECORD_OFFSET_W:0] low_r;
   addr_t                              rec_addr;
-  logic           [              8:0] to_boundary;
   beat_cnt_t                          first_beats;
 
   assign queue_pop = !queue_empty && !busy_r && !i_stop && (used_r < USED_W'(COPY_SLOTS));
@@ -108,9 +106,7 @@ module skr_merge_read
     i_stage_base[AXI_ADDR_W-1:RECORD_OFFSET_W] + (AXI_ADDR_W - RECORD_OFFSET_W)'(low_r[RECORD_OFFSET_W]),
     low_r[RECORD_OFFSET_W-1:0]
   };
-  assign to_boundary = 9'(PAGE_BEATS) - {1'b0, low_r[11:4]};
-  assign first_beats = (to_boundary < 9'(COPY_BEATS)) ? BEAT_CNT_W'(to_boundary) :
-      BEAT_CNT_W'(COPY_BEATS);
+  assign first_beats = BEAT_CNT_W'(burst_beats(low_r[11:4], BEATS_LEFT_W'(COPY_BEATS)));
 
   always_ff @(posedge i_clk) begin
     if (queue_pop) offset_r <= record_offset_t'(32'(queue_index) * STAGE_REC_BYTES);

@@ -51,7 +51,6 @@ module skr_stage_write
   localparam int unsigned STAGE_BEATS = record_beats(DESC_EN);
   localparam int unsigned STAGE_REC_BYTES = STAGE_BEATS * BEAT_BYTES;
   localparam int unsigned BEAT_CNT_W = $clog2(STAGE_BEATS + 1);
-  localparam int unsigned PAGE_BEATS = AXI_BOUNDARY / BEAT_BYTES;
   localparam int unsigned RESP_CNT_W = $clog2(STAGE_BURSTS + 1);
 
   typedef logic [BEAT_CNT_W-1:0] beat_cnt_t;
@@ -175,7 +174,6 @@ module skr_stage_write
   logic           [RECORD_OFFSET_W:0] rec_low_r;
   logic           [  AXI_ADDR_W-1:12] rec_page_r;
   addr_t                              rec_addr;
-  logic           [              8:0] to_boundary;
   beat_cnt_t                          first_beats;
   beat_cnt_t                          first_beats_r;
   logic                               two_bursts_r;
@@ -197,9 +195,7 @@ module skr_stage_write
     i_stage_base[AXI_ADDR_W-1:RECORD_OFFSET_W] + (AXI_ADDR_W - RECORD_OFFSET_W)'(rec_low_r[RECORD_OFFSET_W]),
     rec_low_r[RECORD_OFFSET_W-1:0]
   };
-  assign to_boundary = 9'(PAGE_BEATS) - {1'b0, rec_low_r[11:4]};
-  assign first_beats = (to_boundary < 9'(STAGE_BEATS)) ? BEAT_CNT_W'(to_boundary) :
-      BEAT_CNT_W'(STAGE_BEATS);
+  assign first_beats = BEAT_CNT_W'(burst_beats(rec_low_r[11:4], BEATS_LEFT_W'(STAGE_BEATS)));
   assign aw_taken = aw_valid_r && i_aw_ready;
 
   // A record whose first burst is not yet out when the stop arrives is never sent.

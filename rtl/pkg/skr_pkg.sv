@@ -140,6 +140,25 @@ package skr_pkg;
   localparam logic [AXI_ID_W-1:0] AXI_WRITE_ID = '0;
   typedef logic [AXI_ADDR_W-1:0] addr_t;
 
+  // BURST SPLIT
+  localparam int unsigned PAGE_BEATS = AXI_BOUNDARY / BEAT_BYTES;  // 256
+  localparam int unsigned PAGE_BEAT_W = $clog2(PAGE_BEATS);
+  localparam int unsigned BURST_BEATS_W = $clog2(AXI_MAX_BEATS + 1);
+  localparam int unsigned BEATS_LEFT_W = 16;
+  typedef logic [PAGE_BEAT_W-1:0] page_beat_t;  // beat within a 4 KB page, address bits 11:4
+  typedef logic [BURST_BEATS_W-1:0] burst_beats_t;
+
+  // Beats of the next burst: the beats left, at most AXI_MAX_BEATS, cut at the 4 KB boundary.
+  function automatic burst_beats_t burst_beats(input page_beat_t page_beat,
+                                               input logic [BEATS_LEFT_W-1:0] beats_left);
+    logic [PAGE_BEAT_W:0] to_boundary;
+    burst_beats_t len_max;
+    to_boundary = (PAGE_BEAT_W + 1)'(PAGE_BEATS) - {1'b0, page_beat};
+    len_max = (beats_left < BEATS_LEFT_W'(AXI_MAX_BEATS)) ? BURST_BEATS_W'(beats_left) :
+        BURST_BEATS_W'(AXI_MAX_BEATS);
+    return (to_boundary < (PAGE_BEAT_W + 1)'(len_max)) ? BURST_BEATS_W'(to_boundary) : len_max;
+  endfunction
+
   // APB REGISTER MAP
   localparam int unsigned APB_ADDR_W = 12;
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
