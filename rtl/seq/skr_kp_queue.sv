@@ -4,7 +4,8 @@ module skr_kp_queue
 #(
     parameter int unsigned ROW_COUNT_W = 16,  // stored-row counter of the window memory
     parameter int unsigned DEPTH = 512,
-    parameter int unsigned REACH = 34  // rows a keypoint reads on either side of its own
+    parameter int unsigned REACH = 34,  // rows a keypoint reads on either side of its own
+    parameter int unsigned CAP = TILE_CAP  // keypoints of a tile that go on
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -35,9 +36,9 @@ module skr_kp_queue
   localparam int unsigned TILE_COLS = MAX_STRIPE_W / TILE_W;
   localparam int unsigned TILE_COL_W = $clog2(TILE_COLS);
   localparam int unsigned TILE_ROW_W = DIM_W - $clog2(TILE_H);
-  localparam int unsigned TILE_COUNT_W = $clog2(TILE_CAP + 1);
+  localparam int unsigned TILE_COUNT_W = $clog2(CAP + 1);
   // Queued keypoints lie within 44 consecutive stored rows, so within three tile rows.
-  localparam int unsigned BOUND = 3 * TILE_COLS * TILE_CAP;
+  localparam int unsigned BOUND = 3 * TILE_COLS * CAP;
 
   // TILE CAP
   // A stripe holds at most eight tile columns, and its keypoints arrive row by row,
@@ -58,7 +59,7 @@ module skr_kp_queue
   assign tile_row = TILE_ROW_W'(i_push_kp.y_det >> $clog2(TILE_H));
   assign same_row = row_valid_r && (row_base_r == i_push_first_row) && (tile_row_r == tile_row);
   assign tile_count = same_row ? tile_count_r[tile_col] : '0;
-  assign keep = !i_cap_en || (tile_count < TILE_COUNT_W'(TILE_CAP));
+  assign keep = !i_cap_en || (tile_count < TILE_COUNT_W'(CAP));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
