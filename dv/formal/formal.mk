@@ -12,6 +12,11 @@ FORMAL_TASKS.wr_arb := prove cover
 FORMAL_TASKS.ring_writer := desc1 desc0 desc1_cover
 FORMAL_TASKS.freeze := prove cover
 FORMAL_TASKS.merge_pick := prove cover
+FORMAL_FILES += stage_write base_writer window kp_queue
+FORMAL_TASKS.stage_write := desc1_shape desc1_order desc0_shape desc0_order desc1_cover
+FORMAL_TASKS.base_writer := prove cover
+FORMAL_TASKS.window := banks banks_cover read read_cover
+FORMAL_TASKS.kp_queue := cap cap_cover bound bound_cover
 $(foreach file,$(FORMAL_FILES),$(foreach task,$(FORMAL_TASKS.$(file)), \
   $(eval FORMAL_SOURCE.$(file)_$(task) := $(FORMAL_DIR)/$(file).sby) \
   $(eval FORMAL_TASK.$(file)_$(task) := $(task))))

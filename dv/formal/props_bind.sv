@@ -125,3 +125,95 @@ bind skr_merge_heads skr_merge_heads_props u_merge_heads_props (
     .i_fresh       (o_fresh),
     .i_choose      (1'b1)
 );
+
+bind skr_base_writer skr_base_writer_props #(
+    .SEGMENTS(ROW_DEPTH + 2)
+) u_base_writer_props (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_enable    (i_enable),
+    .i_base_addr (i_base_addr),
+    .i_base_pitch(i_base_pitch),
+    .i_stop      (i_stop),
+    .i_freeze    (i_freeze),
+    .i_g_valid   (i_g_valid),
+    .i_sos       (i_g.sos),
+    .i_row       (i_g.row),
+    .i_col       (i_g.col),
+    .i_x0        (i_g.x0),
+    .i_xe        (i_g.xe),
+    .i_aw_valid  (o_aw_valid),
+    .i_aw_ready  (i_aw_ready),
+    .i_aw_addr   (o_aw_addr),
+    .i_aw_len    (o_aw_len),
+    .i_w_valid   (o_w_valid),
+    .i_w_ready   (i_w_ready),
+    .i_w_last    (o_w_last)
+);
+
+bind skr_stage_write skr_stage_write_props #(
+    .STAGE_BEATS(STAGE_BEATS)
+) u_stage_write_props (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_stage_base(i_stage_base),
+    .i_capacity  (i_capacity),
+    .i_pass_start(i_pass_start),
+    .i_stop      (i_stop),
+    .i_aw_valid  (o_aw_valid),
+    .i_aw_ready  (i_aw_ready),
+    .i_aw_addr   (o_aw_addr),
+    .i_aw_len    (o_aw_len),
+    .i_w_valid   (o_w_valid),
+    .i_w_ready   (i_w_ready),
+    .i_w_last    (o_w_last)
+);
+
+bind skr_window skr_window_props #(
+    .NUM_WIN_BANKS(NUM_WIN_BANKS)
+) u_window_props (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_flush      (i_flush),
+    .i_bank_valid (bank_valid),
+    .i_hold       (hold),
+    .i_bank_mask  (bank_mask),
+    .i_read_en    (read_en),
+    .i_write_en   (write_en),
+    .i_queue_empty(queue_empty)
+);
+
+bind skr_window_read skr_window_read_props #(
+    .READ_PIX     (READ_PIX),
+    .NUM_WIN_BANKS(NUM_WIN_BANKS),
+    .BANK_ADDR_W  (BANK_ADDR_W)
+) u_window_read_props (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_flush    (i_flush),
+    .i_valid    (r4_valid_r),
+    .i_pix_bank (pix_bank),
+    .i_pix_addr (pix_addr),
+    .i_bank_mask(bank_mask),
+    .i_bank_addr(bank_addr)
+);
+
+bind skr_kp_queue skr_kp_queue_props #(
+    .ROW_COUNT_W(ROW_COUNT_W),
+    .DEPTH      (DEPTH),
+    .CAP        (CAP)
+) u_kp_queue_props (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_flush     (i_flush),
+    .i_cap_en    (i_cap_en),
+    .i_push_valid(i_push_valid),
+    .i_push_ready(o_push_ready),
+    .i_x         (i_push_kp.x_det),
+    .i_y         (i_push_kp.y_det),
+    .i_first_row (i_push_first_row),
+    .i_push      (push),
+    .i_drop      (o_drop_tile_cap),
+    .i_count     (count),
+    .i_pick      (1'b1)
+);
