@@ -98,6 +98,7 @@ module fv_kp_queue
       .i_push      (u_queue.push),
       .i_drop      (drop_tile_cap),
       .i_count     (u_queue.count),
+      .i_head_row  (u_queue.head_first_row + row_count_t'(u_queue.head_kp.y_det)),
       .i_pick      (i_pick)
   );
 
@@ -142,11 +143,15 @@ module fv_kp_queue
 `ifdef FV_KP_BOUND
   // DETECTION ORDER AND RETENTION
   // Each stripe's first row is a multiple of 32 on the counter, past every row of the
-  // stripe before, keypoints come in order of their counter row, and the window memory's retention rule keeps every keypoint that
-  // enters the queue within 44 counter rows of the oldest one queued (44 consecutive
-  // counter values, at most three tile rows). The budget is off, so the cap applies.
-  // Stripes of the proof are 64 rows high and the counter has 8 bits.
-  localparam int unsigned SPAN = 44;
+  // stripe before, and keypoints come in order of their counter row. The window
+  // memory's retention rule keeps every keypoint that enters the queue in the tile row
+  // of the oldest one queued or in the two after it. The budget is off, so the cap
+  // applies. Stripes of the proof are 64 rows high and the counter has 8 bits.
+  localparam int unsigned REACH_ROWS = 96;  // three tile rows of the counter
+
+  function automatic logic [2:0] tile_gap(input row_count_t row, input row_count_t oldest);
+    return 3'(row >> 5) - 3'(oldest >> 5);
+  endfunction
 
   row_count_t last_row_r;
   row_count_t last_first_r;
@@ -176,11 +181,11 @@ module fv_kp_queue
       assume (i_first_row[4:0] == '0);
       if (i_push_valid) begin
         assume (32'(i_y) < 64);
-        if (!u_queue.empty) assume (32'(row_count_t'(push_row - head_row)) < SPAN);
-        if (last_valid_r) assume (32'(row_count_t'(push_row - last_row_r)) < SPAN);
+        if (!u_queue.empty) assume (tile_gap(push_row, head_row) <= 3'd2);
+        if (last_valid_r) assume (32'(row_count_t'(push_row - last_row_r)) < REACH_ROWS);
         if (last_valid_r && (i_first_row != last_first_r))
           assume ((row_count_t'(i_first_row - last_row_r) != '0) &&
-                  (32'(row_count_t'(i_first_row - last_row_r)) < SPAN));
+                  (32'(row_count_t'(i_first_row - last_row_r)) < REACH_ROWS));
         if (last_valid_r && !u_queue.empty)
           assume (row_count_t'(push_row - head_row) >= row_count_t'(last_row_r - head_row));
       end
@@ -188,7 +193,7 @@ module fv_kp_queue
   end
 
   // The bound proof closes by induction with these invariants over the queued entries:
-  // they are in counter-row order within SPAN of the head, a stripe's rows lie past
+  // they are in counter-row order within three tile rows of the head, a stripe's rows lie past
   // every row queued before it, and no tile holds more entries than its count.
   localparam int unsigned KP_W = $bits(keypoint_t);
 
@@ -231,7 +236,8 @@ module fv_kp_queue
         assert (32'(last_y_r) < 64);
         assert (last_first_r[4:0] == '0);
         if (entries != 0) begin
-          assert (32'(row_count_t'(last_row_r - head_row)) < SPAN);
+          assert (tile_gap(last_row_r, head_row) <= 3'd2);
+          assert (32'(row_count_t'(last_row_r - head_row)) < REACH_ROWS);
           assert (row_count_t'(last_row_r - head_row) >= entry_rel[entries-1]);
         end
       end else begin
@@ -242,7 +248,8 @@ module fv_kp_queue
           int tile_entries;
           assert (entry_first[k][4:0] == '0);
           assert ((32'(entry_y[k]) < 64) && (32'(entry_x[k]) < COLS * TILE_W));
-          assert (32'(entry_rel[k]) < SPAN);
+          assert (tile_gap(entry_first[k] + row_count_t'(entry_y[k]), head_row) <= 3'd2);
+          assert (32'(entry_rel[k]) < REACH_ROWS);
           if (k > 0) assert (entry_rel[k] >= entry_rel[k-1]);
           if (last_valid_r && (last_first_r != entry_first[k])) begin
             assert (row_count_t'(last_first_r - head_row) > entry_rel[k]);

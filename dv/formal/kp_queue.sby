@@ -12,7 +12,7 @@ cap_cover: depth 24
 bound_cover: depth 20
 
 [engines]
-induction: smtbmc yices
+induction: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]

@@ -215,5 +215,6 @@ bind skr_kp_queue skr_kp_queue_props #(
     .i_push      (push),
     .i_drop      (o_drop_tile_cap),
     .i_count     (count),
+    .i_head_row  (head_first_row + ROW_COUNT_W'(head_kp.y_det)),
     .i_pick      (1'b1)
 );

@@ -19,10 +19,12 @@ module skr_kp_queue_props
     input logic                       i_push,        // the keypoint enters the queue
     input logic                       i_drop,        // the keypoint is dropped by the cap
     input logic [$clog2(DEPTH+1)-1:0] i_count,
+    input logic [    ROW_COUNT_W-1:0] i_head_row,    // counter row of the oldest queued keypoint
     input logic                       i_pick         // follow the tile of this keypoint
 );
 
   localparam int unsigned BOUND = 3 * COLS * CAP;
+  localparam int unsigned TILE_ROWS = 3;  // tile rows that queued keypoints may touch
   localparam int unsigned COL_W = $clog2(MAX_STRIPE_W / TILE_W);
   localparam int unsigned TILE_ROW_W = DIM_W - $clog2(TILE_H);
   localparam int unsigned KEPT_W = $clog2(CAP + 2);
@@ -108,6 +110,23 @@ module skr_kp_queue_props
   assign bound_ok = (32'(i_count) <= BOUND);
   assign room_ok = !i_push_valid || i_push_ready;
 
+  // The window memory's retention rule keeps every keypoint that enters the queue
+  // within the tile row of the oldest one queued or the two after it, which the bound
+  // rests on. Counter rows of a stripe start on a tile row.
+  row_count_t push_row;
+  row_count_t tile_gap;
+  logic       span_ok;
+
+  assign push_row = i_first_row + row_count_t'(i_y);
+  assign tile_gap = row_count_t'(push_row >> $clog2(
+      TILE_H
+  )) - row_count_t'(i_head_row >> $clog2(
+      TILE_H
+  ));
+  assign span_ok = !(take && (i_count != '0)) || (32'(tile_gap[ROW_COUNT_W-$clog2(
+      TILE_H
+  )-1:0]) < TILE_ROWS);
+
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !i_flush) begin
@@ -115,9 +134,13 @@ module skr_kp_queue_props
       assert (cap_ok);
       assert (kept_ok);
       cover (mine && i_drop);
-      cover (mine && !i_cap_en && (32'(kept_r) == CAP));
     end
   end
+`ifndef FV_KP_BOUND
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !i_flush) cover (mine && !i_cap_en && (32'(kept_r) == CAP));
+  end
+`endif
 `ifdef FV_KP_BOUND
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !i_flush) begin
@@ -143,6 +166,10 @@ module skr_kp_queue_props
   a_kp_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) bound_ok)
   else $error("skr_kp_queue_props: more keypoints queued than three tile rows can hold");
+
+  a_kp_span :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) span_ok)
+  else $error("skr_kp_queue_props: keypoint queued three or more tile rows after the oldest");
 
   a_kp_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) room_ok)
