@@ -193,8 +193,8 @@ module fv_kp_queue
   end
 
   // The bound proof closes by induction with these invariants over the queued entries:
-  // they are in counter-row order within three tile rows of the head, a stripe's rows lie past
-  // every row queued before it, and no tile holds more entries than its count.
+  // they are in counter-row order within three tile rows of the head, a stripe's rows
+  // lie past every row queued before it, and no tile holds more entries than its count.
   localparam int unsigned KP_W = $bits(keypoint_t);
 
   row_count_t [DEPTH-1:0]            entry_first;
