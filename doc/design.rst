@@ -4,6 +4,9 @@ Design notes
 These notes fix the units of the RTL and the signals between them. Types
 and constants come from ``skr_pkg`` (``rtl/pkg/skr_pkg.sv``). Every unit
 runs on ``i_clk`` with the synchronous active-low reset ``i_rst_n``.
+Every AXI burst takes its length from the package function ``burst_beats``:
+the beats left, at most 16, cut at the next 4 KB boundary. The fetch issue,
+the base, ring and staging writers and the staging reader share it.
 
 Units and folders
 -----------------
