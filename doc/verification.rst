@@ -353,7 +353,9 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on small instances of the units where a
 fault hides best from simulation: the order and ownership of queued words,
-bursts and records, the ring rules and the merge's pick order. It prints one
+bursts and records, the ring rules, the merge's pick order, the staging and
+base writers' bursts, the window memory's bank rule and the keypoint
+queue's tile cap and bound. It prints one
 line per proof with its result, method and depth, and fails when a proof
 fails, stays undecided, runs out of time (``FORMAL_TIMEOUT``, 2,400 s) or
 does not start. Cover tasks run with the proofs and must reach every
@@ -419,6 +421,46 @@ as soon as the previous one has left.
    * - ``skr_capture_ctrl``
      - no candidate leaves capture unwritten, and the queue never overflows
      - PDR, unbounded
+   * - ``skr_stage_write``, burst shape
+     - every burst at most 16 beats and never across 4 KB, its W beats as
+       many as its AW length with ``WLAST`` on the last, also when W runs
+       ahead of AW
+     - PDR, unbounded, staging capacities of 1 to 6 records at any 16-byte
+       aligned base, both record sizes
+   * - ``skr_stage_write``, range and order
+     - every burst inside ``STAGE_BASE`` to ``STAGE_BASE`` + capacity R, the
+       first of a pass at ``STAGE_BASE`` and each later one where the last
+       ended, until a stop
+     - k-induction, depth 4, the same sizes, with the burst shape assumed
+   * - ``skr_base_writer``
+     - the same burst shape, and every burst inside the row segment of its
+       row: segments at base + x0 and one pitch apart in row order, each
+       xe - x0 bytes long, its bursts contiguous from its start
+     - k-induction, depth 3, with a row buffer of 2 and a beat buffer of 16,
+       stripes of up to 64 rows and 512 columns, any 16-byte aligned base
+       and pitch
+   * - ``skr_window``, bank arbitration
+     - a read that goes enables exactly the banks of its mask, no bank is
+       read and written in one clock, and a write waits only behind a read
+       that wants its bank
+     - PDR, unbounded, at full size (16 banks, write queues of 3)
+   * - ``skr_window_read``
+     - pixels of a read that fall in one bank want the same word, and that
+       word is the one the bank is given
+     - bounded, depth 7 from reset, at full size. Every value that the
+       address pipeline samples (request, frame size, newest row pair, x0)
+       is free in every clock, so each bank-stage state that a later clock
+       can hold is already reached within this depth
+   * - ``skr_kp_queue``, tile cap
+     - every keypoint is queued or dropped, never both, and with the budget
+       off the first 16 keypoints of a tile go on and every later one is
+       dropped and counted
+     - k-induction, depth 2, with the cap of 16 and a queue of 4
+   * - ``skr_kp_queue``, bound
+     - never more than 3 x columns x cap keypoints queued, and a push never
+       finds the queue full
+     - k-induction, depth 2, with a cap of 1, stripes of 2 tile columns and
+       64 rows, an 8-bit row counter and a queue of 8 (bound 6)
 
 The proofs assume the following rules of use. Each is checked elsewhere, as
 named.
@@ -442,6 +484,27 @@ named.
 - Staging comes before the merge and numbers the records of a pass from 0,
   and the staged rows of one segment never decrease (``a_rows_in_order``
   in simulation).
+- The staging range is 16-byte aligned, holds at least one record, changes
+  only at a pass start with the staging writer idle, and the record count of
+  a pass never wraps (the configuration check and the writer's own
+  ``a_count_wrap``).
+- The base writer sees each stripe open with a preroll row, x0 and xe fixed
+  within the stripe (x0 16-byte aligned, at most 512 columns), rows
+  announced in increasing order, and a row start only once the stripe's
+  address sum has settled, which the 15 preroll rows allow. The freeze keeps
+  its buffers from overflowing (the writer's own ``a_beat_room``,
+  ``a_row_room`` and ``a_row_sum_ready``). After a stop the next sample
+  opens a stripe with the writer idle.
+- A window read keeps its four points within 5 pixels of each other on each
+  axis and within 4,096 pixels of the octave origin, which the orientation
+  and descriptor lattices meet, and frames are at least 8 pixels on a side.
+- For the queue bound, each stripe's first row is a multiple of 32 on the
+  counter and lies past every row of the stripe before it, keypoints come in
+  order of their counter row (the refiner's order, ``a_tile_order``), the
+  budget is off, and every keypoint that enters the queue lies in the tile
+  row of the oldest one queued or in one of the two after it
+  (``a_kp_span`` in simulation). That gives the bound of 384 at full size.
+  The cap changes only across a flush.
 
 In the proofs the RAM wrappers are replaced by small models with the same
 read timing (``fv_ram_1r1w.sv``, ``fv_ram_sp.sv``), and the key store keeps
@@ -449,3 +512,22 @@ read timing (``fv_ram_1r1w.sv``, ``fv_ram_sp.sv``), and the key store keeps
 merge proofs close by induction only with invariants that tie the unit's
 registers to the property model, in ``fv_ring_writer.sv`` and
 ``fv_merge_pick.sv``. They must follow the unit when it changes.
+The same holds for the staging writer, base writer and keypoint queue
+proofs (``fv_stage_write.sv``, ``fv_base_writer.sv``, ``fv_kp_queue.sv``),
+whose invariants tie the row buffer, burst registers, length queue and the
+queued entries to the property models. The burst shape of both writers is
+one property module, ``skr_wr_burst_props``, which keeps the lengths of the
+bursts one channel has finished ahead of the other. The window proofs
+replace the RAM wrapper by ``fv_ram_sp_free.sv``, whose read data is free in
+every clock, because the bank rule does not depend on the data. The
+plan derives the queue bound from queued keypoints lying within 44
+consecutive counter rows. That does not hold near the top of a stripe, where
+the reserve of a keypoint in the first 34 rows is clamped to the stripe's
+first row: bound into ``frame_dense_1024x88_s128`` and ``_s512``, a check of
+the 44 rows failed, with spans of up to 49 rows in the first. The queued
+keypoints still touch at most three tile rows there, because the window then
+holds only rows 0 to 79 of the stripe, so the proof and ``a_kp_span`` take
+the three tile rows as the rule. The
+window read proof is bounded because induction over the six-stage address
+pipeline, by k-induction with an invariant on every stage or by PDR, did not
+finish within five minutes.
