@@ -6,7 +6,7 @@ it. They worked concrete cases through it step by step, recomputed its
 budgets and reported only faults they could show. A second reading of the
 plan against the requirements added cases 13 to 17, the review of the
 record merge added cases 18 to 22, and faults that later tests found in
-the specification itself are cases 23 and 24. Each row gives the
+the specification itself are cases 23 to 25. Each row gives the
 failing case, its severity, the fix now in the specification (or the reason
 for none) and the test or run that covers it.
 
@@ -275,8 +275,8 @@ numbering of the table above.
 Faults found in the specification by later tests
 ------------------------------------------------
 
-These two cases were found by tests of the finished engine, but the plan
-could have shown them.
+These cases were found by tests and proofs of the finished engine, but the
+plan could have shown them.
 
 .. list-table::
    :header-rows: 1
@@ -313,3 +313,17 @@ could have shown them.
        requirements ask for a strict extremum, so the change waits for a
        decision on that requirement. Listed as a known issue.
      - ``make accuracy`` (both pools), ``make accuracy-misses``
+   * - 25
+     - Dense keypoints in the first rows of a stripe of 1024x88. The plan
+       bounds the keypoint queue by queued keypoints lying within 44
+       consecutive counter rows, but the reserve of a keypoint in the first
+       34 rows of a stripe is clamped to the stripe's first row, and the
+       queued keypoints spanned up to 49 rows.
+     - minor
+     - None needed in the RTL. The queued keypoints still touch at most
+       three tile rows, because the window then holds only rows 0 to 79 of
+       the stripe, so the bound of 384 entries holds. The specification
+       and the proof now take the three tile rows as the rule.
+     - ``a_kp_span`` bound into every top-level test
+       (``frame_dense_1024x88_s128`` and ``_s512`` reach the clamp), and the
+       keypoint queue's bound proof
