@@ -322,7 +322,7 @@ plan could have shown them.
      - minor
      - None needed in the RTL. The queued keypoints still touch at most
        three tile rows, because the window then holds only rows 0 to 79 of
-       the stripe, so the bound of 384 entries holds. The specification
+       the stripe, so the bound of 384 entries holds. The verification plan
        and the proof now take the three tile rows as the rule.
      - ``a_kp_span`` bound into every top-level test
        (``frame_dense_1024x88_s128`` and ``_s512`` reach the clamp), and the
