@@ -5,6 +5,7 @@
 ../../../rtl/seq/skr_select_ctrl.sv
 ../../../rtl/seq/skr_kp_queue.sv
 ../../../rtl/seq/skr_cand_rows.sv
+-F ../../formal/props.f
 tb_skr_select_bench.sv
 tb_skr_select_ctrl_bench.sv
 tb_skr_kp_queue_bench.sv
