@@ -2,26 +2,27 @@ SKR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # DESIGN
 # SKR_UNIT picks the block: top (skr_sift) or one unit folder under rtl/.
-# SKR_TOP can name another module of that unit as the block.
+# SKR_TOP can name another module of the whole design as the block.
 SKR_UNIT ?= top
 SKR_TOP_top := skr_sift
+SKR_TOP_fetch := skr_fetch
 SKR_TOP_filter := skr_filter_bank
 SKR_TOP_detect := skr_detect
-SKR_TOP_fetch := skr_fetch
+SKR_TOP_refine := skr_refine
+SKR_TOP_select := skr_select
+SKR_TOP_window := skr_window
+SKR_TOP_orient := skr_orient
+SKR_TOP_desc := skr_desc
+SKR_TOP_merge := skr_merge
+SKR_TOP_seq := skr_seq
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(or $(SKR_TOP),$(SKR_TOP_$(SKR_UNIT)))
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
-# File lists name paths relative to their own folder.
+# Units use arithmetic of other folders, so every block reads the whole list.
 skr_list = $(addprefix $(dir $(1)),$(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*\#' -e '^[[:space:]]*//' $(1)))
-ifeq ($(SKR_UNIT),top)
 export VERILOG_FILES = $(call skr_list,$(SKR_ROOT)/rtl/skr_sift.f)
-else
-export VERILOG_FILES = $(SKR_ROOT)/rtl/pkg/skr_pkg.sv \
-                       $(call skr_list,$(SKR_ROOT)/rtl/common/common.f) \
-                       $(call skr_list,$(SKR_ROOT)/rtl/$(SKR_UNIT)/$(SKR_UNIT).f)
-endif
 export SYNTH_HDL_FRONTEND = slang
 export SDC_FILE = $(SKR_ROOT)/syn/skr_sift.sdc
 
@@ -49,3 +50,7 @@ export PLACE_DENSITY ?= 0.55
 export SETUP_SLACK_MARGIN ?= 0
 export HOLD_SLACK_MARGIN ?= 10
 export TNS_END_PERCENT ?= 100
+
+# HOOKS
+export PRE_CTS_TCL = $(SKR_ROOT)/syn/time_reset.tcl
+export POST_FINAL_REPORT_TCL = $(SKR_ROOT)/syn/final_figures.tcl

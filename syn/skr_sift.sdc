@@ -13,7 +13,9 @@ set in_min 20
 set out_max [expr {0.2 * $clk_period}]
 set out_min 0
 
-set data_inputs [all_inputs -no_clocks]
+# The reset input is left untimed here because its net is unbuffered until
+# placement, and syn/time_reset.tcl times it from clock tree synthesis on.
+set data_inputs [get_ports -filter "direction == input && name != i_clk && name != i_rst_n" *]
 
 set_input_delay -clock clk -max $in_max $data_inputs
 set_input_delay -clock clk -min $in_min $data_inputs

@@ -1,0 +1,66 @@
+#!/usr/bin/env python3
+import json
+import pathlib
+import sys
+
+FIGURES = ["cells", "macros", "unrouted_nets", "setup_slack_ps_WC", "hold_slack_ps_WC",
+           "setup_slack_ps_BC", "hold_slack_ps_BC"]
+COLUMNS = ["cells", "macros", "area_um2", "setup_slack_ps_WC", "hold_slack_ps_WC",
+           "setup_slack_ps_BC", "hold_slack_ps_BC", "drc", "unrouted_nets", "seconds"]
+HEADINGS = ["cells", "macros", "area_um2", "setup_WC", "hold_WC", "setup_BC", "hold_BC",
+            "drc", "unrouted", "seconds"]
+
+
+def read_block(folder):
+    top = "skr_" + folder.name
+    reports = folder / "flow" / "reports" / "asap7" / top / "base"
+    logs = folder / "flow" / "logs" / "asap7" / top / "base"
+    values = {}
+
+    figures_path = reports / "6_figures.rpt"
+    for number, line in enumerate(figures_path.read_text().splitlines(), 1):
+        words = line.split()
+        if len(words) != 2 or words[0] not in FIGURES:
+            raise ValueError(f"{figures_path}:{number}: cannot parse '{line}'")
+        values[words[0]] = float(words[1])
+
+    route = json.loads((logs / "5_2_route.json").read_text())
+    values["drc"] = float(route["detailedroute__route__drc_errors"])
+    drc_lines = (reports / "5_route_drc.rpt").read_text().count("violation type")
+    if drc_lines != values["drc"]:
+        raise ValueError(f"{top}: router counts {values['drc']:.0f} violations, its report {drc_lines}")
+
+    finish = json.loads((logs / "6_report.json").read_text())
+    values["area_um2"] = float(finish["finish__design__instance__area"])
+    values["seconds"] = float((folder / "seconds.txt").read_text())
+
+    missing = [name for name in COLUMNS if name not in values]
+    if missing:
+        raise ValueError(f"{top}: no figure for {' '.join(missing)}")
+    return top, values
+
+
+def main():
+    status = 0
+    print("slacks in ps, run time in seconds")
+    print(f"{'top':18}" + "".join(f"{name:>10}" for name in HEADINGS))
+    for argument in sys.argv[1:]:
+        folder = pathlib.Path(argument)
+        try:
+            top, values = read_block(folder)
+        except (OSError, KeyError, ValueError) as error:
+            print(f"skr_{folder.name:14} FAILED: {error}")
+            status = 1
+            continue
+        row = "".join(f"{values[name]:>10.1f}" if "slack" in name or name == "area_um2"
+                      else f"{values[name]:>10.0f}" for name in COLUMNS)
+        verdict = ""
+        if any(values[name] < 0 for name in COLUMNS) or values["drc"] > 0 or values["unrouted_nets"] > 0:
+            verdict = "  FAILED"
+            status = 1
+        print(f"{top:18}{row}{verdict}")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
