@@ -178,3 +178,73 @@ $(addprefix equiv-,$(SYN_UNITS)): equiv-%:
 	  echo "equivalence of $(SYN_TOP_$*): proved"
 
 equiv-unit: $(addprefix equiv-,$(SYN_UNITS))
+
+# LAYOUT
+# Each unit is synthesized on its own and laid out by laypnr under the stock
+# flow, from syn/config.mk with its module as the top.
+LAYPNR ?= laypnr
+PNR_CORES ?= 3
+PNR_DIR := $(BUILD)/pnr
+PNR_BLOCKS := axi_wr_arb base_writer ring_writer fetch filter_bank detect select kp_queue window \
+  orient desc merge regs seq refine
+pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/skr_$(1)/base
+pnr_reports = $(PNR_DIR)/$(1)/flow/reports/asap7/skr_$(1)/base
+
+.PHONY: pnr pnr-report pnr-equiv $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix pnr-equiv-,$(PNR_BLOCKS))
+
+pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+	@$(MAKE) --no-print-directory pnr-report pnr-equiv
+
+pnr-report:
+	@python3 $(ROOT)/syn/pnr_figures.py $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)) | tee $(PNR_DIR)/figures.txt
+
+$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	@echo "layout of skr_$*: synthesis"
+	@date +%s > $(PNR_DIR)/$*/start.txt
+	@$(call syn_run,skr_$*,$(PNR_DIR)/$*/syn,$(ROOT)/rtl/skr_sift.f,,) \
+	  || { tail -n 30 $(PNR_DIR)/$*/syn.log; echo "layout of skr_$*: synthesis FAILED"; exit 1; }
+	@echo "layout of skr_$*: place and route"
+	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+	  SKR_TOP=skr_$* WORK_HOME=$(PNR_DIR)/$*/flow FLOW_HOME=$(FLOW_HOME) \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
+	  SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/syn/skr_$*.v finish > $(PNR_DIR)/$*/flow.log 2>&1 \
+	  || { tail -n 30 $(PNR_DIR)/$*/flow.log; echo "layout of skr_$*: FAILED"; exit 1; }
+	@echo $$(( $$(date +%s) - $$(cat $(PNR_DIR)/$*/start.txt) )) > $(PNR_DIR)/$*/seconds.txt
+	@python3 $(ROOT)/syn/pnr_figures.py $(PNR_DIR)/$*
+
+# The routed netlist is proved against a reference of the sources that its
+# synthesis read, with that synthesis' stages as hints. Physical-only cells
+# (taps, fillers, decaps) have no logic and are taken out first.
+
+$(addprefix pnr-equiv-,$(PNR_BLOCKS)): pnr-equiv-%:
+	@if [ ! -s $(call pnr_results,$*)/6_final.v ]; then echo "equivalence of routed skr_$*: FAILED, no netlist"; exit 1; fi
+	@rm -rf $(PNR_DIR)/$*/eq && mkdir -p $(PNR_DIR)/$*/eq/in
+	@awk '/^ *(TAPCELL|FILLER|DECAP)[A-Za-z0-9_]* +[^ ]+ *\(/ { skip = 1 } \
+	  !skip { print } skip && /\);/ { skip = 0 }' $(call pnr_results,$*)/6_final.v > $(PNR_DIR)/$*/eq/in/net.v
+	@cp -r $(PNR_DIR)/$*/syn/stages $(PNR_DIR)/$*/eq/in/stages
+	@$(GATESYN) ref --top skr_$* --ignore-assertions \
+	  $(foreach macro,$(SYN_MACROS),--blackbox $(macro)) \
+	  --findings $(PNR_DIR)/$*/eq/in/findings.txt -o $(PNR_DIR)/$*/eq/in/ref.v \
+	  $(SYN_MACRO_MODELS) -f $(PNR_DIR)/$*/syn/sources.f \
+	  > $(PNR_DIR)/$*/eq/ref.log 2>&1 || { cat $(PNR_DIR)/$*/eq/ref.log; exit 1; }
+	@printf '%s\n' \
+	  "input_paths:" \
+	  "  - ['in/ref.v']" \
+	  "  - ['in/net.v']" \
+	  "verilog_design1_top: 'skr_$*'" \
+	  "verilog_design2_top: 'skr_$*'" \
+	  "liberty_files: [$(subst $(syn_space),$(syn_comma) ,$(strip $(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)))]" \
+	  "mode: replace" \
+	  "golden_x: $$(if grep -q -E '^(x|undriven|full_case|parallel_case) ' $(PNR_DIR)/$*/eq/in/findings.txt; then echo dont_care; else echo free; fi)" \
+	  "coarse_cells: true" \
+	  "clock: ['i_clk']" \
+	  "hints: ['in/stages']" \
+	  "budget_wall_s: $(EQ_WALL_S)" \
+	  "report_json: 'report.json'" > $(PNR_DIR)/$*/eq/job.yaml
+	@cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml > eq.log 2>&1; status=$$?; \
+	  tail -n 3 eq.log; \
+	  if [ $$status -ne 0 ]; then echo "equivalence of routed skr_$*: FAILED (exit $$status)"; exit 1; fi; \
+	  echo "equivalence of routed skr_$*: proved"
+
+pnr-equiv: $(addprefix pnr-equiv-,$(PNR_BLOCKS))
