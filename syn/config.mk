@@ -34,6 +34,10 @@ export ADDITIONAL_LIBS = $(foreach macro,$(SKR_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Options of the macro placer beyond the halo come from the tool's make include.
+export RTLMP_ARGS = -halo_width $(word 1,$(MACRO_PLACE_HALO)) -halo_height $(word 2,$(MACRO_PLACE_HALO)) \
+  -target_util $(PLACE_DENSITY) $(SKR_MACRO_PLACER_ARGS)
+
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
@@ -41,10 +45,21 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION ?= 45
+# The candidate queue's 56 macros take most of the detector's die, and at 45%
+# the wires to them could not cross the macro column in global routing.
+SKR_UTILIZATION_skr_detect := 30
+
+# The detector's macros stand in columns with their pins facing cells.
+SKR_MACRO_COLUMNS_skr_detect := 1
+
+ifneq ($(SKR_MACRO_COLUMNS_$(DESIGN_NAME)),)
+export MACRO_PLACEMENT_TCL = $(SKR_ROOT)/syn/macro_columns.tcl
+endif
+
+export CORE_UTILIZATION ?= $(or $(SKR_UTILIZATION_$(DESIGN_NAME)),45)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
-export PLACE_DENSITY ?= 0.55
+export PLACE_DENSITY ?= $(or $(SKR_DENSITY_$(DESIGN_NAME)),0.55)
 
 # TIMING REPAIR
 export SETUP_SLACK_MARGIN ?= 0
