@@ -185,6 +185,10 @@ equiv-unit: $(addprefix equiv-,$(SYN_UNITS))
 LAYPNR ?= laypnr
 PNR_CORES ?= 3
 PNR_DIR := $(BUILD)/pnr
+# Each macro keeps its whole halo, so two macros are never closer than 4 um:
+# with shared halos the detector's queue macros faced their pins across 2 um
+# gaps that the router could not enter.
+PNR_MACRO_PLACER_ARGS := -use_full_halo
 PNR_BLOCKS := axi_wr_arb base_writer ring_writer fetch filter_bank detect select kp_queue window \
   orient desc merge regs seq refine
 pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/skr_$(1)/base
@@ -208,6 +212,7 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
 	  SKR_TOP=skr_$* WORK_HOME=$(PNR_DIR)/$*/flow FLOW_HOME=$(FLOW_HOME) \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
+	  SKR_MACRO_PLACER_ARGS="$(PNR_MACRO_PLACER_ARGS)" \
 	  SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/syn/skr_$*.v finish > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -n 30 $(PNR_DIR)/$*/flow.log; echo "layout of skr_$*: FAILED"; exit 1; }
 	@echo $$(( $$(date +%s) - $$(cat $(PNR_DIR)/$*/start.txt) )) > $(PNR_DIR)/$*/seconds.txt
