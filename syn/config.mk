@@ -46,20 +46,18 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
 # The candidate queue's 56 macros take most of the detector's die, and at 45%
-# the wires to them could not cross the macro column in global routing.
+# the wires to them could not cross the macros in global routing.
 SKR_UTILIZATION_skr_detect := 30
 
-# The detector's macros stand in columns with their pins facing cells.
-SKR_MACRO_COLUMNS_skr_detect := 1
-
-ifneq ($(SKR_MACRO_COLUMNS_$(DESIGN_NAME)),)
-export MACRO_PLACEMENT_TCL = $(SKR_ROOT)/syn/macro_columns.tcl
-endif
+# The register file (5,202 ports) and the sequencer (1,432 ports) are small
+# for their port counts, and at 45% their edges had too few pin places.
+SKR_UTILIZATION_skr_regs := 30
+SKR_UTILIZATION_skr_seq := 20
 
 export CORE_UTILIZATION ?= $(or $(SKR_UTILIZATION_$(DESIGN_NAME)),45)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
-export PLACE_DENSITY ?= $(or $(SKR_DENSITY_$(DESIGN_NAME)),0.55)
+export PLACE_DENSITY ?= 0.55
 
 # TIMING REPAIR
 export SETUP_SLACK_MARGIN ?= 0
