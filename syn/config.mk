@@ -52,7 +52,7 @@ SKR_UTILIZATION_skr_detect := 30
 # The register file (5,202 ports) and the sequencer (1,432 ports) are small
 # for their port counts, and at 45% their edges had too few pin places.
 SKR_UTILIZATION_skr_regs := 30
-SKR_UTILIZATION_skr_seq := 20
+SKR_UTILIZATION_skr_seq := 15
 
 export CORE_UTILIZATION ?= $(or $(SKR_UTILIZATION_$(DESIGN_NAME)),45)
 export CORE_ASPECT_RATIO ?= 1
@@ -67,3 +67,11 @@ export TNS_END_PERCENT ?= 100
 # HOOKS
 export PRE_CTS_TCL = $(SKR_ROOT)/syn/time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(SKR_ROOT)/syn/final_figures.tcl
+
+# The refiner writes 1,090 candidate input bits straight into its queue macros.
+SKR_HOLD_BUFFER_PERCENT_skr_refine := 60
+
+ifneq ($(SKR_HOLD_BUFFER_PERCENT_$(DESIGN_NAME)),)
+export SKR_HOLD_BUFFER_PERCENT = $(SKR_HOLD_BUFFER_PERCENT_$(DESIGN_NAME))
+export POST_CTS_TCL = $(SKR_ROOT)/syn/repair_hold.tcl
+endif

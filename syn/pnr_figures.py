@@ -40,6 +40,15 @@ def read_block(folder):
     return top, values
 
 
+def route_note(folder):
+    route = folder / "flow" / "logs" / "asap7" / ("skr_" + folder.name) / "base" / "5_2_route.json"
+    try:
+        count = json.loads(route.read_text())["detailedroute__route__drc_errors"]
+    except (OSError, KeyError, ValueError):
+        return ""
+    return f" (the router left {count} violations)"
+
+
 def main():
     status = 0
     print("slacks in ps, run time in seconds")
@@ -49,7 +58,7 @@ def main():
         try:
             top, values = read_block(folder)
         except (OSError, KeyError, ValueError) as error:
-            print(f"skr_{folder.name:14} FAILED: {error}")
+            print(f"skr_{folder.name:14} FAILED: {error}{route_note(folder)}")
             status = 1
             continue
         row = "".join(f"{values[name]:>10.1f}" if "slack" in name or name == "area_um2"
