@@ -67,11 +67,3 @@ export TNS_END_PERCENT ?= 100
 # HOOKS
 export PRE_CTS_TCL = $(SKR_ROOT)/syn/time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(SKR_ROOT)/syn/final_figures.tcl
-
-# The refiner writes 1,090 candidate input bits straight into its queue macros.
-SKR_HOLD_BUFFER_PERCENT_skr_refine := 60
-
-ifneq ($(SKR_HOLD_BUFFER_PERCENT_$(DESIGN_NAME)),)
-export SKR_HOLD_BUFFER_PERCENT = $(SKR_HOLD_BUFFER_PERCENT_$(DESIGN_NAME))
-export POST_CTS_TCL = $(SKR_ROOT)/syn/repair_hold.tcl
-endif
