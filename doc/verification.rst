@@ -118,7 +118,10 @@ are not in the build yet.
        release, tile cap, reserve), and each is flushed in mid-traffic and
        must then be in its reset state. A keypoint queue flush within a
        tile row is followed by a dense tile row at the same stored row,
-       which a surviving tile count would cut short
+       which a surviving tile count would cut short. The candidate rows
+       run beside them too, against a reference of the candidates held
+       from detection to result (stripe base, reserve, oldest candidate,
+       idle), with both lists filling and flushes in mid-traffic
    * - ``test-orient``, ``test-desc``
      - orientation jobs and whole records exactly against the model, with
        plateaus, flat frames, border keypoints, rotated lattices and every
@@ -223,10 +226,15 @@ are not in the build yet.
        second burst must still go out
    * - ``meet_done_w1c``, ``meet_ring_rd``
      - a W1C of ``DONE`` in the clock it is set (the bit stays set), and a
-       read-index write in the clock of a record's staging read. The merge
-       takes the ring slot when it picks the record, which cannot be timed
-       from the ports, so the second test only shows that the decision is
-       not taken at or after the staging read
+       read-index write that frees a slot of a full ring in the clock of
+       the staging read that the refused record had in a larger ring. The
+       merge takes the ring slot when it picks the record, which cannot be
+       timed from the ports, so the second test only shows that the
+       decision is not taken at or after the staging read
+   * - ``ring_rd_visible``
+     - read-index writes in the clock ``RING_WR`` advances: one that frees
+       the record made visible in that clock is ignored and flagged, and
+       one that frees every record before it is taken
    * - ``make perf``, ``make accuracy``
      - the measured targets below, and c_m,
        ``CNT_MERGE_CYCLES`` / (``CNT_RECORD_JOBS`` - ``CNT_DROP_STAGE``), on
@@ -348,28 +356,78 @@ The target lists the figures per unit and in total, the cover point counts
 and the files with the most points never reached, and writes every such
 line and branch to ``build/coverage/uncovered.txt``.
 
+Mutation testing
+----------------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy
+of the tree and runs the row's test on that copy. A row is killed when the
+test fails, and a testbench's cycle watchdog counts as a failure. A copy
+that does not build, a run past ``MUTANT_TIMEOUT`` (900 s) and a test that
+fails on the unchanged tree are never kills, and each of them fails the
+target. Every test first runs on the unchanged tree as its baseline,
+unless ``make test`` passed it in the same make.
+
+``dv/mutants/draw.py`` (``make mutants-draw``) draws the lines with shuf,
+sorted into control and data lines, and gives each line one fault from the
+fixed operator list of ``dv/mutants/mutate.py``. ``DRAW_FILES`` narrows a
+draw to single sources and ``DRAW_TESTS`` names the test of a unit or a
+file. The table only grows, and a row leaves it only when its line is gone
+or it no longer builds. A row's line is found by its text, near its
+recorded line number, so edits elsewhere in a file do not move it.
+
+The table holds 47 rows, 23 in control logic and 24 in the data path:
+
+- 29 rows over the fetcher, filter bank, detector, refiner, orientation and
+  descriptor units, window memory and sequencer. They come from the first
+  draw of 30, from which two rows left with their line or file, and one
+  row drawn to replace them.
+- 8 rows over the record merge.
+- 10 rows, 5 control and 5 data, over exactly the selector
+  (``rtl/select`` and ``skr_select_ctrl.sv``), the keypoint path module,
+  the keypoint queue, the candidate rows, the row retention and the
+  arithmetic units (both CORDIC modes, the reciprocal square root, the
+  pipelined multiplier and the refiner's reciprocal).
+
+Rows 2 and 10 are waived as equivalent, with their reasons in
+``dv/mutants/waivers.tsv``, which allows at most two waivers. Each of the
+ten rows of the last draw was run against its test and killed, and the
+other 37 were not run again with them.
+
+Row 41 makes the candidate rows idle when either of their two lists is
+empty. The engine reads that flag only in an AND with the detector's and
+the refiner's own idle flags, which cover the same candidates, so the
+top-level tests are not expected to see the fault. With the fault
+applied, all 78 tests of ``test-top`` passed in the simulator. Its test is
+therefore ``test-select``, whose candidate rows bench checks the flag in
+every clock.
+
 Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on small instances of the units where a
 fault hides best from simulation: the order and ownership of queued words,
-bursts and records, the ring rules and the merge's pick order. It prints one
-line per proof with its result, method and depth, and fails when a proof
-fails, stays undecided, runs out of time (``FORMAL_TIMEOUT``, 2,400 s) or
+bursts and records, the ring rules, the merge's pick order and the progress
+of both, the staging and base writers' bursts, the window memory's bank
+rule and the keypoint queue's tile cap and bound. It prints one line per
+proof with its result, method, depth and time, and fails when a proof
+fails, stays undecided, runs out of time (``FORMAL_TIMEOUT``, 600 s) or
 does not start. Cover tasks run with the proofs and must reach every
-``cover`` of their property module, which shows that the properties are not
-met vacuously.
+``cover`` of their property module, which shows that the properties are
+not met vacuously. The target is part of the checks of every change.
 
 Each proof has a wrapper in ``dv/formal`` (``fv_*``) that drives the unit's
 inputs freely within its rules of use, and a property module
 (``skr_*_props``) that holds every property twice: as an immediate
 assertion, the form that Yosys reads, and as a concurrent assertion for
 simulation. ``dv/formal/props_bind.sv`` binds the property modules into
-every instance of their units, and ``dv/formal/props.f`` lists them for a
-simulation. The fetch unit tests and the top-level tests do not yet compile
-that list: bound into the top-level tests, the ring writer's property that
-the visible index never passes the issued one fails in ``meet_ring_rd``,
-and the cause is not yet known.
+every instance of their units, and ``dv/formal/props.f`` lists them. The
+top-level tests and the unit tests that hold a bound unit (fetch, merge,
+window, orientation, descriptor, refiner and selector) compile that list,
+in the simulator and in Verilator alike, so a property that fails in any
+of them fails the test. The capture proof of the detector has no property
+module, because its two properties are the capture control's own
+assertions (``a_no_lost_candidate``) and the candidate queue's overflow
+assertion, which every detector and top-level test runs.
 
 We check order by following one item that the solver chooses freely (a
 pushed word, a granted burst, a record, a staged record) together with the
@@ -395,15 +453,18 @@ as soon as the previous one has left.
        the owner of the oldest burst without one, the error flags, no writer
        passed over twice, and a request that waits only while AW is busy or
        a burst limit is reached
-     - PDR, unbounded, with 4 bursts awaiting a response and bursts of 1 to
-       16 beats
+     - k-induction, depth 3, with 4 bursts awaiting a response and bursts
+       of 1 to 16 beats
    * - ``skr_ring_writer``
      - the slot rule and the ring-full drop, at most size - 1 records held,
        a visible index that never passes the issued one and moves only when
        the next record's responses were all OKAY and no earlier record
        failed, every burst inside the ring at its slot and split only at
        4 KB, a taken record on AW in the next clock, and beats that pass
-       from the copy buffer to W unchanged, each burst as long as its AW
+       from the copy buffer to W unchanged, each burst as long as its AW.
+       Progress: a taken record's first burst is accepted in the first
+       clock after the take in which AW is ready, so within one clock
+       while AW stays ready (``a_aw_progress``)
      - k-induction, depth 6, with rings of 2 to 6 records at any base, 4
        bursts awaiting a response, both record sizes
    * - ``skr_freeze``
@@ -414,11 +475,56 @@ as soon as the previous one has left.
        ``skr_merge`` does
      - picks sorted by row, then segment, then staging order, every staged
        record picked exactly once with its own row and segment, and no pick
-       of an empty segment
-     - k-induction, depth 8, with up to 6 records in 3 segments a pass
+       of an empty segment. Progress: in every 6 clocks in a row in which
+       the merge holds a staged record not yet picked, is merging, has read
+       room and is neither stopped nor overflowed, it picks at least once
+       (``a_pick_progress``). The 6 clocks are the pick, two clocks of head
+       refresh and the three stages of the min tree, and a cover reaches a
+       pick on the sixth, so the bound is exact
+     - k-induction, depth 4, with up to 6 records in 3 segments a pass
    * - ``skr_capture_ctrl``
      - no candidate leaves capture unwritten, and the queue never overflows
      - PDR, unbounded
+   * - ``skr_stage_write``, burst shape
+     - every burst at most 16 beats and never across 4 KB, its W beats as
+       many as its AW length with ``WLAST`` on the last, also when W runs
+       ahead of AW
+     - PDR, unbounded, staging capacities of 1 to 6 records at any 16-byte
+       aligned base, both record sizes
+   * - ``skr_stage_write``, range and order
+     - every burst inside ``STAGE_BASE`` to ``STAGE_BASE`` + capacity R, the
+       first of a pass at ``STAGE_BASE`` and each later one where the last
+       ended, until a stop
+     - k-induction, depth 4, the same sizes, with the burst shape assumed
+   * - ``skr_base_writer``
+     - the same burst shape, and every burst inside the row segment of its
+       row: segments at base + x0 and one pitch apart in row order, each
+       xe - x0 bytes long, its bursts contiguous from its start
+     - k-induction, depth 3, with a row buffer of 2 and a beat buffer of 16,
+       stripes of up to 64 rows and 512 columns, any 16-byte aligned base
+       and pitch
+   * - ``skr_window``, bank arbitration
+     - a read that goes enables exactly the banks of its mask, no bank is
+       read and written in one clock, and a write waits only behind a read
+       that wants its bank
+     - PDR, unbounded, at full size (16 banks, write queues of 3)
+   * - ``skr_window_read``
+     - pixels of a read that fall in one bank want the same word, and that
+       word is the one the bank is given
+     - bounded, depth 7 from reset, at full size. Every value that the
+       address pipeline samples (request, frame size, newest row pair, x0)
+       is free in every clock, so each bank-stage state that a later clock
+       can hold is already reached within this depth
+   * - ``skr_kp_queue``, tile cap
+     - every keypoint is queued or dropped, never both, and with the budget
+       off the first 16 keypoints of a tile go on and every later one is
+       dropped and counted
+     - k-induction, depth 2, with the cap of 16 and a queue of 4
+   * - ``skr_kp_queue``, bound
+     - never more than 3 x columns x cap keypoints queued, and a push never
+       finds the queue full
+     - k-induction, depth 2, with a cap of 1, stripes of 2 tile columns and
+       64 rows, an 8-bit row counter and a queue of 8 (bound 6)
 
 The proofs assume the following rules of use. Each is checked elsewhere, as
 named.
@@ -434,7 +540,9 @@ named.
   lasts one clock, comes while the ring writer is idle and without a slot
   request or an offered record, and clears the read index (the sequencer's
   and the register file's tests).
-- The host moves the read index forward and never past ``RING_WR``.
+- The host moves the read index forward and never past ``RING_WR``. The
+  register file ignores any other write (``a_rd_index_held`` of
+  ``skr_regs``, and the top-level test ``ring_rd_visible``).
 - A stop lasts until its rewind, which comes while the ring writer is idle
   (the sequencer's test and the ring writer's own assertion).
 - The copy buffer offers a record only for a taken slot (the merge's unit
@@ -442,10 +550,58 @@ named.
 - Staging comes before the merge and numbers the records of a pass from 0,
   and the staged rows of one segment never decrease (``a_rows_in_order``
   in simulation).
+- The staging range is 16-byte aligned, holds at least one record, changes
+  only at a pass start with the staging writer idle, and the record count of
+  a pass never wraps (the configuration check and the writer's own
+  ``a_count_wrap``).
+- The base writer sees each stripe open with a preroll row, x0 and xe fixed
+  within the stripe (x0 16-byte aligned, at most 512 columns), rows
+  announced in increasing order, and a row start only once the stripe's
+  address sum has settled, which the 15 preroll rows allow. The freeze keeps
+  its buffers from overflowing (the writer's own ``a_beat_room``,
+  ``a_row_room`` and ``a_row_sum_ready``). After a stop the next sample
+  opens a stripe with the writer idle.
+- A window read keeps its four points within 5 pixels of each other on each
+  axis and within 4,096 pixels of the octave origin, which the orientation
+  and descriptor lattices meet, and frames are at least 8 pixels on a side.
+- For the queue bound, each stripe's first row is a multiple of 32 on the
+  counter and lies past every row of the stripe before it, keypoints come in
+  order of their counter row (the refiner's order, ``a_tile_order``), the
+  budget is off, and every keypoint that enters the queue lies in the tile
+  row of the oldest one queued or in one of the two after it
+  (``a_kp_span`` in simulation). That gives the bound of 384 at full size.
+  The cap changes only across a flush.
 
 In the proofs the RAM wrappers are replaced by small models with the same
 read timing (``fv_ram_1r1w.sv``, ``fv_ram_sp.sv``), and the key store keeps
-8 words, which the proof's record limit stays below. The ring writer and
-merge proofs close by induction only with invariants that tie the unit's
-registers to the property model, in ``fv_ring_writer.sv`` and
-``fv_merge_pick.sv``. They must follow the unit when it changes.
+8 words, which the proof's record limit stays below. The write arbiter,
+ring writer and merge proofs close by induction only with invariants that
+tie the unit's registers to the property model, in ``fv_axi_wr_arb.sv``,
+``fv_ring_writer.sv`` and ``fv_merge_pick.sv``. They must follow the unit
+when it changes.
+The same holds for the staging writer, base writer and keypoint queue
+proofs (``fv_stage_write.sv``, ``fv_base_writer.sv``, ``fv_kp_queue.sv``),
+whose invariants tie the row buffer, burst registers, length queue and the
+queued entries to the property models. The burst shape of both writers is
+one property module, ``skr_wr_burst_props``, which keeps the lengths of the
+bursts one channel has finished ahead of the other. The window proofs
+replace the RAM wrapper by ``fv_ram_sp_free.sv``, whose read data is free in
+every clock, because the bank rule does not depend on the data. The
+plan derives the queue bound from queued keypoints lying within 44
+consecutive counter rows. That does not hold near the top of a stripe, where
+the reserve of a keypoint in the first 34 rows is clamped to the stripe's
+first row: bound into ``frame_dense_1024x88_s128`` and ``_s512``, a check of
+the 44 rows failed, with spans of up to 49 rows in the first. The queued
+keypoints still touch at most three tile rows there, because the window then
+holds only rows 0 to 79 of the stripe, so the proof and ``a_kp_span`` take
+the three tile rows as the rule. The
+window read proof is bounded because induction over the six-stage address
+pipeline, by k-induction with an invariant on every stage or by PDR, did not
+finish within five minutes.
+
+The write arbiter's proof closes by k-induction at depth 3 rather than
+by PDR. PDR shares its time among the properties by the clock, so its run
+time followed the load of the machine (440 s on a loaded one). The merge's
+pick proof closes at depth 4, where its base case at depth 8 had run for
+over seven minutes. The FIFO, freeze and capture proofs keep PDR, which
+closes each of them within a minute.
