@@ -2,26 +2,27 @@ SKR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # DESIGN
 # SKR_UNIT picks the block: top (skr_sift) or one unit folder under rtl/.
-# SKR_TOP can name another module of that unit as the block.
+# SKR_TOP can name another module of the whole design as the block.
 SKR_UNIT ?= top
 SKR_TOP_top := skr_sift
+SKR_TOP_fetch := skr_fetch
 SKR_TOP_filter := skr_filter_bank
 SKR_TOP_detect := skr_detect
-SKR_TOP_fetch := skr_fetch
+SKR_TOP_refine := skr_refine
+SKR_TOP_select := skr_select
+SKR_TOP_window := skr_window
+SKR_TOP_orient := skr_orient
+SKR_TOP_desc := skr_desc
+SKR_TOP_merge := skr_merge
+SKR_TOP_seq := skr_seq
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(or $(SKR_TOP),$(SKR_TOP_$(SKR_UNIT)))
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
-# File lists name paths relative to their own folder.
+# Units use arithmetic of other folders, so every block reads the whole list.
 skr_list = $(addprefix $(dir $(1)),$(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*\#' -e '^[[:space:]]*//' $(1)))
-ifeq ($(SKR_UNIT),top)
 export VERILOG_FILES = $(call skr_list,$(SKR_ROOT)/rtl/skr_sift.f)
-else
-export VERILOG_FILES = $(SKR_ROOT)/rtl/pkg/skr_pkg.sv \
-                       $(call skr_list,$(SKR_ROOT)/rtl/common/common.f) \
-                       $(call skr_list,$(SKR_ROOT)/rtl/$(SKR_UNIT)/$(SKR_UNIT).f)
-endif
 export SYNTH_HDL_FRONTEND = slang
 export SDC_FILE = $(SKR_ROOT)/syn/skr_sift.sdc
 
@@ -33,6 +34,10 @@ export ADDITIONAL_LIBS = $(foreach macro,$(SKR_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Options of the macro placer beyond the halo come from the tool's make include.
+export RTLMP_ARGS = -halo_width $(word 1,$(MACRO_PLACE_HALO)) -halo_height $(word 2,$(MACRO_PLACE_HALO)) \
+  -target_util $(PLACE_DENSITY) $(SKR_MACRO_PLACER_ARGS)
+
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
@@ -40,7 +45,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION ?= 45
+# The candidate queue's 56 macros take most of the detector's die, and at 45%
+# the wires to them could not cross the macros in global routing.
+SKR_UTILIZATION_skr_detect := 30
+
+# The register file (5,202 ports) and the sequencer (1,432 ports) are small
+# for their port counts, and at 45% their edges had too few pin places.
+SKR_UTILIZATION_skr_regs := 30
+SKR_UTILIZATION_skr_seq := 15
+
+export CORE_UTILIZATION ?= $(or $(SKR_UTILIZATION_$(DESIGN_NAME)),45)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.55
@@ -49,3 +63,7 @@ export PLACE_DENSITY ?= 0.55
 export SETUP_SLACK_MARGIN ?= 0
 export HOLD_SLACK_MARGIN ?= 10
 export TNS_END_PERCENT ?= 100
+
+# HOOKS
+export PRE_CTS_TCL = $(SKR_ROOT)/syn/time_reset.tcl
+export POST_FINAL_REPORT_TCL = $(SKR_ROOT)/syn/final_figures.tcl
