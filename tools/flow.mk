@@ -196,8 +196,11 @@ pnr_reports = $(PNR_DIR)/$(1)/flow/reports/asap7/skr_$(1)/base
 
 .PHONY: pnr pnr-report pnr-equiv $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix pnr-equiv-,$(PNR_BLOCKS))
 
+# The release checks close with the whole engine's synthesis and its
+# gate-level runs. Synthesis writes its netlist even where it misses the
+# clock, so the rest go on and the target still fails.
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
-	@$(MAKE) --no-print-directory pnr-report pnr-equiv
+	@$(MAKE) --no-print-directory -k pnr-report pnr-equiv synth gate
 
 pnr-report:
 	@python3 $(ROOT)/syn/pnr_figures.py $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)) | tee $(PNR_DIR)/figures.txt
