@@ -35,7 +35,8 @@ always @(posedge clk)
 // the host and the test sequence share the bus.
 int unsigned apb_rand = 1;
 
-initial
+initial begin
+  bit back_to_back = 0;  // the request at the head goes out right behind the last
   forever begin
     apb_request_t request;
     int waits;
@@ -45,7 +46,9 @@ initial
     ticket  = skr_tb_apb::served;
     waits   = 0;
 
-    if (request.kind == APB_RESET || request.kind == APB_RESET_ACCESS) begin
+    if (back_to_back) begin
+      // setup phase in the clock after the last access phase
+    end else if (request.kind == APB_RESET || request.kind == APB_RESET_ACCESS) begin
       @(posedge clk);
       rst_n <= 0;
       repeat (request.clocks) @(posedge clk);
@@ -88,11 +91,20 @@ initial
               ));
       skr_tb_apb::read_data[ticket] = prdata;
       skr_tb_apb::error[ticket] = pslverr;
-      psel <= 0;
-      penable <= 0;
+
+      // A timed request for two edges later keeps PSEL high. It must be
+      // queued already, because a request posted in this time step may
+      // reach this process only after the edge.
+      back_to_back = request.kind == APB_TIMED && waits == 0 && skr_tb_apb::queue.size() > 0 &&
+          skr_tb_apb::queue[0].kind == APB_TIMED && skr_tb_apb::queue[0].clocks == request.clocks + 2;
+      if (!back_to_back) begin
+        psel <= 0;
+        penable <= 0;
+      end
     end
     skr_tb_apb::served++;
   end
+end
 
 task automatic apb_request(input apb_kind_e kind, input bit write, input logic [11:0] addr,
                            input logic [31:0] data, input logic [3:0] strobes, input int clocks,

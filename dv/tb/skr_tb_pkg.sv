@@ -146,8 +146,21 @@ package skr_tb_pkg;
                         input logic [31:0] data, input logic [3:0] strobes, input int clocks,
                         output logic [31:0] result, output bit slave_error,
                         output bit ready_at_first);
-      int unsigned ticket = issued++;
+      int unsigned ticket = post(kind, write, addr, data, strobes, clocks);
+      collect(ticket, result, slave_error, ready_at_first);
+    endtask
+
+    // Queues a request without waiting for it, so that several can go out
+    // back to back.
+    static function int unsigned post(input apb_kind_e kind, input bit write,
+                                      input logic [11:0] addr, input logic [31:0] data,
+                                      input logic [3:0] strobes, input int clocks);
       queue.push_back('{kind, write, addr, data, strobes, clocks});
+      return issued++;
+    endfunction
+
+    static task collect(input int unsigned ticket, output logic [31:0] result,
+                        output bit slave_error, output bit ready_at_first);
       wait (served > ticket);
       result = read_data.exists(ticket) ? read_data[ticket] : 0;
       slave_error = error.exists(ticket) ? error[ticket] : 0;
