@@ -199,6 +199,13 @@ are not in the build yet.
    * - ``abort_mid_record``
      - an abort between the two bursts of a record split at 4 KB, whose
        second burst must still go out
+   * - ``meet_frame_begin``
+     - a ``CONTRAST`` write in the clock a frame begins, one clock before
+       and one clock after. A staged write and the ``START`` right behind
+       it fix the begin by the settle rule. The records show which value
+       the frame used (the new one only for the write one clock before),
+       ``CONTRAST`` reads back the new value, and the frame after the
+       write in the begin clock uses the new value
    * - ``meet_done_w1c``, ``meet_ring_rd``
      - a W1C of ``DONE`` in the clock it is set (the bit stays set), and a
        read-index write in the clock of a record's staging read. The merge
@@ -212,8 +219,6 @@ are not in the build yet.
        clocks (64 on average)
    * - ``make formal``
      - the proofs listed under "Formal proofs"
-   * - planned
-     - a register write in the clock a frame begins
 
 Measured targets
 ----------------

@@ -448,3 +448,112 @@ task automatic test_meet_ring_rd();
     end
   end
 endtask
+
+// A CONTRAST write one clock before, in and one clock after the clock a
+// frame begins. A staged write at edge W and the START right behind it at
+// W + 2 hold the begin to the clock of edge W + 5 by the settle rule, so
+// only the write one clock before that reaches the frame. Every write stays
+// in the staging copy for the next frame.
+localparam logic [31:0] BEGIN_OLD_CONTRAST = 32'h28F;
+localparam logic [31:0] BEGIN_NEW_CONTRAST = 32'h800;
+
+// Runs the model with a CONTRAST of its own and returns the record count.
+task automatic model_contrast(input logic [31:0] contrast, output int count);
+  skr_model_reg_write(int'(REG_CONTRAST), int'(contrast));
+  check_equal(skr_model_run(int'(DESC_EN), int'(BUDGET_EN)), 0, "model configuration code");
+  count = skr_model_record_count();
+endtask
+
+// One frame with the CONTRAST write at the begin edge plus offset.
+task automatic begin_with_write(input int offset);
+  logic [31:0] used = offset < 0 ? BEGIN_NEW_CONTRAST : BEGIN_OLD_CONTRAST;
+  longint settle_edge, begin_edge;
+  int count;
+  int unsigned tickets[3];
+  logic [31:0] ignored;
+  bit error, ready_first;
+  string what = $sformatf("CONTRAST write %0d clock(s) from the begin", offset);
+
+  write_staged(REG_CONTRAST, BEGIN_OLD_CONTRAST);
+  clear_expected();
+  model_contrast(used, count);
+  expect_model_records();
+  take_staged_ring();
+  arm_checker();
+  u_mem.restart_counts();
+  apb_write(REG_INT_STATUS, IRQ_DONE);
+  ar_log.delete();
+  axi_quiet   = 0;
+  start_cycle = u_mem.cycle;
+
+  @(negedge clk);
+  settle_edge = cycle + 6;
+  begin_edge = settle_edge + 5;
+  tickets[0] = skr_tb_apb::post(APB_TIMED, 1, REG_EDGE_RATIO, staged_regs[int'(REG_EDGE_RATIO)],
+                                4'hF, int'(settle_edge));
+  tickets[1] =
+      skr_tb_apb::post(APB_TIMED, 1, REG_CTRL, 1 << CTRL_START, 4'hF, int'(settle_edge + 2));
+  tickets[2] = skr_tb_apb::post(APB_TIMED, 1, REG_CONTRAST, BEGIN_NEW_CONTRAST, 4'hF,
+                                int'(begin_edge + offset));
+  foreach (tickets[index]) begin
+    skr_tb_apb::collect(tickets[index], ignored, error, ready_first);
+    check(!error, $sformatf("%0s: PSLVERR on timed write %0d", what, index));
+  end
+  staged_regs[int'(REG_CONTRAST)] = BEGIN_NEW_CONTRAST;
+  check_equal(apb_edge[int'(REG_EDGE_RATIO)], settle_edge, {what, ": edge of the settle write"});
+  check_equal(apb_edge[int'(REG_CTRL)], settle_edge + 2, {what, ": edge of the START"});
+  check_equal(apb_edge[int'(REG_CONTRAST)], begin_edge + offset, {what, ": edge of the write"});
+  host_on = 1;
+  wait_done(what);
+
+  // The write one clock before holds the begin four clocks longer.
+  if (offset < 0) begin_edge = begin_edge + offset + 5;
+  check(ar_log.size() > 0, {what, ": the frame read its input"});
+  if (ar_log.size() > 0)
+    $display(
+        "%0s: %0s, CONTRAST 0x%03h expected, %0d records, first AR %0d clocks after the begin",
+        test_name,
+        what,
+        used,
+        count,
+        ar_log[0].at_edge - begin_edge
+    );
+  expect_reg(REG_CONTRAST, BEGIN_NEW_CONTRAST, '1, {what, ": CONTRAST read back"});
+  check_clean_end(count);
+  skr_model_reg_write(int'(REG_CONTRAST), int'(BEGIN_NEW_CONTRAST));
+endtask
+
+task automatic test_meet_begin();
+  int old_count, new_count, differ = 0;
+  int unsigned old_words[$];
+
+  program_frame("noise_128x128", "one_octave", 0, 64, 0, 1, 256, old_count);
+  check_equal(staged_regs[int'(REG_CONTRAST)], BEGIN_OLD_CONTRAST, "CONTRAST of the settings");
+  for (int index = 0; index < old_count * RECORD_WORDS; index++)
+    old_words.push_back(skr_model_record_word(index / RECORD_WORDS, index % RECORD_WORDS));
+  model_contrast(BEGIN_NEW_CONTRAST, new_count);
+  if (new_count != old_count) differ = 1;
+  else
+    for (int index = 0; index < old_count * RECORD_WORDS; index++)
+      if (32'(skr_model_record_word(
+              index / RECORD_WORDS, index % RECORD_WORDS
+          )) != old_words[index])
+        differ = 1;
+  $display("%0s: %0d records at CONTRAST 0x%03h, %0d at 0x%03h", test_name, old_count,
+           BEGIN_OLD_CONTRAST, new_count, BEGIN_NEW_CONTRAST);
+  check(differ == 1, "the two CONTRAST values give different records");
+  if (!differ) finish_run();
+  apb_write(REG_INT_ENABLE, IRQ_DONE);
+
+  // a first frame makes the ring current
+  model_contrast(BEGIN_OLD_CONTRAST, old_count);
+  run_clean_frame("first frame", old_count);
+
+  // in the clock of the begin, then the next frame takes the new value
+  begin_with_write(0);
+  model_contrast(BEGIN_NEW_CONTRAST, new_count);
+  run_clean_frame("frame after the write in the begin clock", new_count);
+
+  begin_with_write(1);
+  begin_with_write(-1);
+endtask

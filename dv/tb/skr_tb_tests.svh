@@ -1062,6 +1062,7 @@ initial begin
     "abort_mid_record": test_abort_mid_record();
     "meet_done": test_meet_done();
     "meet_ring_rd": test_meet_ring_rd();
+    "meet_begin": test_meet_begin();
     "peaks_ring_full": test_peaks_ring_full();
     "budget_off": test_budget_off();
     "perf_kp": test_perf_kp();
