@@ -37,11 +37,40 @@ Environment
   at the end of every frame, stopped or not. The model can
   also list each detector candidate as a record of its own, with flag bit 0
   set, for checks of the front alone.
-- Every test has a cycle watchdog, runs with assertions on and a fixed
-  seed, and ends with a pass and fail count.
+- Every test has a cycle watchdog, runs with assertions on and a seed
+  (see below), and ends with a pass and fail count.
 
 The same testbench runs in the simulator and in Verilator, which also
 gives line and branch coverage.
+
+Seeds
+-----
+
+A top-level test takes one seed, ``TOP_SEED`` (1 unless given). It seeds
+three streams of the testbench's own generator: the memory model's latency,
+backpressure and response gaps, the host's pauses and batches along with
+the choices that a stop test makes (the record or burst that it hits, the
+clocks before an abort), and the APB fill of ``PPROT`` and of the write data
+of reads. It also seeds the engine's start state. The simulator starts
+every flop below ``skr_sift`` at a random value drawn from it, except in the
+tests of ``TOP_FOUR_STATE``, which start from unknown values, and Verilator
+randomizes every variable from it (``+verilator+seed``).
+
+No top-level test is fully deterministic. The tests with steady traffic
+(``meet_done_w1c``, ``meet_ring_rd``) still take their host pauses, APB
+fill and start state from the seed, so every test of the list runs on
+every seed.
+
+- The checks run every top-level test on seed 1 in both simulators
+  (``test-top``, ``test-top-verilator``).
+- ``make regress SEEDS=N`` runs the whole list on seeds 1 to N in both
+  simulators (``REGRESS_TESTS`` narrows the list). Each run leaves
+  ``build/top/regress/sim/TEST.SEED.result`` or
+  ``build/top/regress/verilator/TEST.SEED.result`` with its log beside it.
+  The target prints every failed run with its test and seed, then
+  ``regress on seeds 1 to N: P passed, F failed``, and fails unless every
+  run passed. A run that left no result counts as failed. It is not part
+  of the checks.
 
 The unit testbenches share ``dv/unit/common/skr_unit_pkg.sv``: the model's
 DPI calls, the set-up of a scene and its settings in the model, the pass

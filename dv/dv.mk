@@ -161,12 +161,14 @@ TOP_ARGS.merge_stop_ring_full_abort := +TEST=merge_stop +STOP=abort +PHASE=merge
 TOP_ARGS.perf_merge := +TEST=perf_merge
 
 # Every test expects the full records of the keypoint path.
-top_plusargs = +CASES=$(TOP_CASES) +SEED=$(TOP_SEED) +FULL_RECORDS $(TOP_ARGS.$(1))
+# $(call top_plusargs,TEST,SEED)
+top_plusargs = +CASES=$(TOP_CASES) +SEED=$(2) +FULL_RECORDS $(TOP_ARGS.$(1))
 
 # These tests start from unknown flops, the rest from random ones.
 TOP_FOUR_STATE := regs reset frame_checker_64x64 frame_adjacent_128x64_s64
+# $(call top_sim_flags,TEST,SEED)
 top_sim_flags = $(call sim_timescale,1ns/1ps) \
-  $(if $(filter $(1),$(TOP_FOUR_STATE)),,$(call sim_random_start,$(TOP_SEED),skr_sift)) \
+  $(if $(filter $(1),$(TOP_FOUR_STATE)),,$(call sim_random_start,$(2),skr_sift)) \
   $(foreach param,$(TOP_PARAMS.$(1)),$(call sim_param,$(word 1,$(subst =, ,$(param))),$(word 2,$(subst =, ,$(param)))))
 
 # A run passes when it exits 0 and its log holds its own pass line. A failed
@@ -190,7 +192,7 @@ test-top: $(TOP_TESTS:%=$(TOP_BUILD)/sim/%.result)
 $(TOP_BUILD)/sim/%.result: $(MODEL_LIB) top-force
 	@mkdir -p $(@D)
 	@start=$$(date +%s); status=0; \
-	$(call sim_run,$(TOP_LISTS),$(call top_sim_flags,$*) $(MODEL_SIM_LIB),tb_skr_sift,$(TOP_SEED),$(call top_plusargs,$*),$(TOP_BUILD)/sim/$*.log) || status=$$?; \
+	$(call sim_run,$(TOP_LISTS),$(call top_sim_flags,$*,$(TOP_SEED)) $(MODEL_SIM_LIB),tb_skr_sift,$(TOP_SEED),$(call top_plusargs,$*,$(TOP_SEED)),$(TOP_BUILD)/sim/$*.log) || status=$$?; \
 	$(call top_result,$*,$(TOP_BUILD)/sim/$*.log,$@)
 
 # A single test can be named by its path below the work tree.
@@ -228,7 +230,7 @@ accuracy_plusargs = +CASES=$(TOP_CASES) +SEED=$(TOP_SEED) +FULL_RECORDS +TEST=du
 $(ACCURACY_RTL_DIR)/%.result: $(MODEL_LIB) top-force
 	@mkdir -p $(@D)
 	@start=$$(date +%s); status=0; rm -f $(@D)/$*.hex; \
-	$(call sim_run,$(TOP_LISTS),$(call top_sim_flags,dump) $(MODEL_SIM_LIB),tb_skr_sift,$(TOP_SEED),$(call accuracy_plusargs,$*),$(@D)/$*.log) || status=$$?; \
+	$(call sim_run,$(TOP_LISTS),$(call top_sim_flags,dump,$(TOP_SEED)) $(MODEL_SIM_LIB),tb_skr_sift,$(TOP_SEED),$(call accuracy_plusargs,$*),$(@D)/$*.log) || status=$$?; \
 	$(call top_result,$*,$(@D)/$*.log,$@)
 
 perf-merge: $(TOP_BUILD)/sim/perf_merge.result
@@ -263,11 +265,12 @@ top_verilator_build = $(TOP_VERILATOR) --cc --exe --build -j 2 -F $(ROOT)/dv/ver
   -F $(ROOT)/dv/coverage/coverage.f $(ROOT)/dv/verilator/main.cpp $(MODEL_ARCHIVE) \
   > $(1)/build.log 2>&1 || (tail -30 $(1)/build.log; exit 1)
 
-# $(call top_verilator_run,DIR,TEST)
-top_verilator_run = start=$$(date +%s); status=0; rm -f $(1)/$(2).dat; \
-  $(1)/Vtb_skr_sift +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 \
-    +COVERAGE_FILE=$(1)/$(2).dat $(call top_plusargs,$(2)) > $(1)/$(2).log 2>&1 || status=$$?; \
-  $(call top_result,$(2),$(1)/$(2).log,$(1)/$(2).result)
+# $(call top_verilator_run,DIR,TEST,SEED,OUT[,LABEL]) runs the build in DIR
+# and writes OUT.log, OUT.dat and OUT.result, whose line names LABEL.
+top_verilator_run = start=$$(date +%s); status=0; rm -f $(4).dat; \
+  $(1)/Vtb_skr_sift +verilator+seed+$(3) +verilator+rand+reset+2 \
+    +COVERAGE_FILE=$(4).dat $(call top_plusargs,$(2),$(3)) > $(4).log 2>&1 || status=$$?; \
+  $(call top_result,$(or $(5),$(2)),$(4).log,$(4).result)
 
 TOP_VERILATOR_DEPS := $(MODEL_ARCHIVE) $(ROOT)/dv/verilator/main.cpp $(ROOT)/dv/verilator/verilator.f \
   $(ROOT)/dv/coverage/coverage.f
@@ -277,7 +280,7 @@ $(TOP_VERILATOR_BIN): $(TOP_VERILATOR_DEPS) top-force
 	$(call top_verilator_build,$(TOP_VERILATOR_DIR),)
 
 $(TOP_VERILATOR_DIR)/%.result: $(TOP_VERILATOR_BIN) top-force
-	@$(call top_verilator_run,$(TOP_VERILATOR_DIR),$*)
+	@$(call top_verilator_run,$(TOP_VERILATOR_DIR),$*,$(TOP_SEED),$(TOP_VERILATOR_DIR)/$*)
 
 define top_param_rules
 $(1)/Vtb_skr_sift: $(TOP_VERILATOR_DEPS) top-force
@@ -285,7 +288,7 @@ $(1)/Vtb_skr_sift: $(TOP_VERILATOR_DEPS) top-force
 	$$(call top_verilator_build,$(1),$(2))
 
 $(1)/%.result: $(1)/Vtb_skr_sift top-force
-	@$$(call top_verilator_run,$(1),$$*)
+	@$$(call top_verilator_run,$(1),$$*,$(TOP_SEED),$(1)/$$*)
 endef
 top_param_seen :=
 $(foreach test,$(TOP_PARAM_TESTS),$(if $(filter $(call top_param_dir,$(test)),$(top_param_seen)),,\
@@ -293,3 +296,61 @@ $(foreach test,$(TOP_PARAM_TESTS),$(if $(filter $(call top_param_dir,$(test)),$(
   $(eval $(call top_param_rules,$(call top_param_dir,$(test)),$(TOP_PARAMS.$(test))))))
 
 top-force:
+
+# SEEDS
+# Every top-level test draws its bus traffic, host pauses and APB fill from
+# its seed, and so does the random start state of every test outside
+# TOP_FOUR_STATE. No test is therefore run on one seed only: make regress
+# runs the list on seeds 1 to SEEDS in both simulators. REGRESS_TESTS can
+# narrow the list. Each run is a file TEST.SEED.result below
+# $(REGRESS_DIR), and the summary counts a run without one as failed.
+SEEDS ?= 20
+REGRESS_TESTS ?= $(TOP_TESTS)
+REGRESS_DIR := $(TOP_BUILD)/regress
+regress_seed_list = $(shell seq 1 $(1))
+regress_sim_results = $(foreach seed,$(1),$(2:%=$(REGRESS_DIR)/sim/%.$(seed).result))
+regress_verilator_results = $(foreach seed,$(1),$(2:%=$(REGRESS_DIR)/verilator/%.$(seed).result))
+regress_test = $(basename $(1))
+regress_seed = $(patsubst .%,%,$(suffix $(1)))
+
+# $(call regress_summary,RESULTS,LABEL) prints the counts and every failed run.
+regress_summary = passed=0; failed=0; \
+  for result in $(1); do \
+    if [ -f $$result ] && grep -q '^PASS' $$result; then passed=$$((passed + 1)); \
+    else failed=$$((failed + 1)); \
+      if [ -f $$result ]; then sed 's/^/  /' $$result; else echo "  FAIL $$result: no result"; fi; fi; \
+  done; \
+  echo "$(2): $$passed passed, $$failed failed"; test $$failed -eq 0 && test $$passed -gt 0
+
+.PHONY: regress test-top-seed2 test-top-verilator-seed2
+
+# Seed by seed, so that a run cut short leaves whole seeds behind.
+regress: $(foreach seed,$(call regress_seed_list,$(SEEDS)),\
+  $(call regress_sim_results,$(seed),$(REGRESS_TESTS)) \
+  $(call regress_verilator_results,$(seed),$(REGRESS_TESTS)))
+	@$(call regress_summary,$^,regress on seeds 1 to $(SEEDS))
+
+# The second seed of the checks.
+test-top-seed2: $(call regress_sim_results,2,$(TOP_TESTS))
+	@$(call top_summary,$^,test-top seed 2)
+
+test-top-verilator-seed2: $(call regress_verilator_results,2,$(TOP_TESTS))
+	@$(call top_summary,$^,test-top-verilator seed 2)
+
+$(REGRESS_DIR)/sim/%.result: $(MODEL_LIB) top-force
+	@mkdir -p $(@D)
+	@start=$$(date +%s); status=0; \
+	$(call sim_run,$(TOP_LISTS),$(call top_sim_flags,$(call regress_test,$*),$(call regress_seed,$*)) $(MODEL_SIM_LIB),tb_skr_sift,$(call regress_seed,$*),$(call top_plusargs,$(call regress_test,$*),$(call regress_seed,$*)),$(@D)/$*.log) || status=$$?; \
+	$(call top_result,$(call regress_test,$*) seed $(call regress_seed,$*),$(@D)/$*.log,$@)
+
+# Coverage of these runs is not kept.
+$(REGRESS_DIR)/verilator/%.result: $(TOP_VERILATOR_BIN) top-force
+	@mkdir -p $(@D)
+	@$(call top_verilator_run,$(TOP_VERILATOR_DIR),$(call regress_test,$*),$(call regress_seed,$*),$(@D)/$*,$(call regress_test,$*) seed $(call regress_seed,$*)); rm -f $(@D)/$*.dat
+
+define regress_param_rules
+$(REGRESS_DIR)/verilator/$(1).%.result: $(2)/Vtb_skr_sift top-force
+	@mkdir -p $$(@D)
+	@$$(call top_verilator_run,$(2),$(1),$$*,$$(@D)/$(1).$$*,$(1) seed $$*); rm -f $$(@D)/$(1).$$*.dat
+endef
+$(foreach test,$(TOP_PARAM_TESTS),$(eval $(call regress_param_rules,$(test),$(call top_param_dir,$(test)))))
