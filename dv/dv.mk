@@ -341,16 +341,16 @@ $(REGRESS_DIR)/sim/%.result: $(MODEL_LIB) top-force
 	@mkdir -p $(@D)
 	@start=$$(date +%s); status=0; \
 	$(call sim_run,$(TOP_LISTS),$(call top_sim_flags,$(call regress_test,$*),$(call regress_seed,$*)) $(MODEL_SIM_LIB),tb_skr_sift,$(call regress_seed,$*),$(call top_plusargs,$(call regress_test,$*),$(call regress_seed,$*)),$(@D)/$*.log) || status=$$?; \
-	$(call top_result,$(call regress_test,$*) seed $(call regress_seed,$*),$(@D)/$*.log,$@)
+	$(call top_result,$(call regress_test,$*) seed $(call regress_seed,$*) in the simulator,$(@D)/$*.log,$@)
 
 # Coverage of these runs is not kept.
 $(REGRESS_DIR)/verilator/%.result: $(TOP_VERILATOR_BIN) top-force
 	@mkdir -p $(@D)
-	@$(call top_verilator_run,$(TOP_VERILATOR_DIR),$(call regress_test,$*),$(call regress_seed,$*),$(@D)/$*,$(call regress_test,$*) seed $(call regress_seed,$*)); rm -f $(@D)/$*.dat
+	@$(call top_verilator_run,$(TOP_VERILATOR_DIR),$(call regress_test,$*),$(call regress_seed,$*),$(@D)/$*,$(call regress_test,$*) seed $(call regress_seed,$*) in Verilator); rm -f $(@D)/$*.dat
 
 define regress_param_rules
 $(REGRESS_DIR)/verilator/$(1).%.result: $(2)/Vtb_skr_sift top-force
 	@mkdir -p $$(@D)
-	@$$(call top_verilator_run,$(2),$(1),$$*,$$(@D)/$(1).$$*,$(1) seed $$*); rm -f $$(@D)/$(1).$$*.dat
+	@$$(call top_verilator_run,$(2),$(1),$$*,$$(@D)/$(1).$$*,$(1) seed $$* in Verilator); rm -f $$(@D)/$(1).$$*.dat
 endef
 $(foreach test,$(TOP_PARAM_TESTS),$(eval $(call regress_param_rules,$(test),$(call top_param_dir,$(test)))))
