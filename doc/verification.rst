@@ -62,7 +62,10 @@ fill and start state from the seed, so every test of the list runs on
 every seed.
 
 - The checks run every top-level test on seed 1 in both simulators
-  (``test-top``, ``test-top-verilator``).
+  (``test-top``, ``test-top-verilator``), and then again on seed 2
+  (``make test-seed2``: ``test-top-seed2``, ``test-top-verilator-seed2``)
+  in a make of its own, so that a failure on seed 2 stops neither coverage
+  nor the mutants. Coverage is read from the runs of seed 1 only.
 - ``make regress SEEDS=N`` runs the whole list on seeds 1 to N in both
   simulators (``REGRESS_TESTS`` narrows the list). Each run leaves
   ``build/top/regress/sim/TEST.SEED.result`` or
