@@ -324,7 +324,6 @@ regress_summary = passed=0; failed=0; \
 
 .PHONY: regress test-top-seed2 test-top-verilator-seed2
 
-# Seed by seed, so that a run cut short leaves whole seeds behind.
 regress: $(foreach seed,$(call regress_seed_list,$(SEEDS)),\
   $(call regress_sim_results,$(seed),$(REGRESS_TESTS)) \
   $(call regress_verilator_results,$(seed),$(REGRESS_TESTS)))
