@@ -1063,6 +1063,7 @@ initial begin
     "meet_done": test_meet_done();
     "meet_ring_rd": test_meet_ring_rd();
     "ring_rd_visible": test_ring_rd_visible();
+    "meet_begin": test_meet_begin();
     "peaks_ring_full": test_peaks_ring_full();
     "budget_off": test_budget_off();
     "perf_kp": test_perf_kp();
