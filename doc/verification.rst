@@ -75,6 +75,44 @@ every seed.
   run passed. A run that left no result counts as failed. It is not part
   of the checks.
 
+A second seed costs what the first does, because both simulators reuse
+their compiled designs. Measured at three jobs on a shared, heavily loaded
+machine, seed 2 took 1,271 s of simulator runs and 2,160 s of Verilator
+runs, added over the runs (seed 1 took 1,824 s and 1,511 s, and
+``test-top`` alone on one job 1,264 s). On the eight cores of the checks
+that is about seven minutes more.
+
+The last regress ran seeds 1 to 4 (``make regress SEEDS=4``, 632 runs).
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed
+     - simulator
+     - Verilator
+   * - 1
+     - 79 passed
+     - 79 passed
+   * - 2
+     - 4 passed, 75 failed
+     - 79 passed
+   * - 3
+     - 79 passed
+     - 79 passed
+   * - 4
+     - 79 passed
+     - 79 passed
+
+The 75 failures of seed 2 are every test that starts from a random state.
+Each passes all of its own checks, and the run fails because a RAM
+wrapper assertion (``a_addr_in_range`` of the merge key store) fires at
+the first clock edge, while reset is asserted and the flops still hold
+their random start values. Seeds 2, 7, 10, 13, 14, 17, 18, 19, 22, 25, 31,
+33 and 36 of 1 to 40 show it in ``abort_mid_record``, and with the start
+state held at seed 1 none of 39 traffic seeds does. Verilator's start
+state shows the same assertions on other seeds (6, 8 and 13 of 5 to 13 in
+``merge_stop_ring_write``), where the run stops at the first edge.
+
 The unit testbenches share ``dv/unit/common/skr_unit_pkg.sv``: the model's
 DPI calls, the set-up of a scene and its settings in the model, the pass
 and fail count with its closing line, and the AXI burst rule that the
