@@ -107,11 +107,12 @@ The 75 failures of seed 2 are every test that starts from a random state.
 Each passes all of its own checks, and the run fails because a RAM
 wrapper assertion (``a_addr_in_range`` of the merge key store) fires at
 the first clock edge, while reset is asserted and the flops still hold
-their random start values. Seeds 2, 7, 10, 13, 14, 17, 18, 19, 22, 25, 31,
-33 and 36 of 1 to 40 show it in ``abort_mid_record``, and with the start
-state held at seed 1 none of 39 traffic seeds does. Verilator's start
-state shows the same assertions on other seeds (6, 8 and 13 of 5 to 13 in
-``merge_stop_ring_write``), where the run stops at the first edge.
+their random start values. In the simulator seeds 2, 7, 10, 13, 14, 17,
+18, 19, 22, 25, 31, 33 and 36 of 1 to 40 show it in ``abort_mid_record``,
+and with the start state held at seed 1 none of 39 traffic seeds does.
+Verilator's start state shows the same assertions on other seeds (6, 8
+and 13 of 5 to 13 in ``merge_stop_ring_write``), where the run stops at
+the first edge. The regress took 83 minutes on three jobs.
 
 The unit testbenches share ``dv/unit/common/skr_unit_pkg.sv``: the model's
 DPI calls, the set-up of a scene and its settings in the model, the pass
