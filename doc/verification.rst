@@ -112,7 +112,12 @@ their random start values. In the simulator seeds 2, 7, 10, 13, 14, 17,
 and with the start state held at seed 1 none of 39 traffic seeds does.
 Verilator's start state shows the same assertions on other seeds (6, 8
 and 13 of 5 to 13 in ``merge_stop_ring_write``), where the run stops at
-the first edge. The regress took 83 minutes on three jobs.
+the first edge. The regress took 83 minutes on three jobs. The RAM
+wrapper's assertions now start after reset, because an enable can come
+from an unreset pipeline flop while reset is held, and with that change
+both tests pass on seeds 1 to 20 in both simulators (``make regress
+SEEDS=20 REGRESS_TESTS="abort_mid_record merge_stop_ring_write"``). The
+whole list was not run again over seeds 3 and 4 after the change.
 
 The unit testbenches share ``dv/unit/common/skr_unit_pkg.sv``: the model's
 DPI calls, the set-up of a scene and its settings in the model, the pass
