@@ -37,7 +37,8 @@ module skr_kp_queue
   localparam int unsigned TILE_COL_W = $clog2(TILE_COLS);
   localparam int unsigned TILE_ROW_W = DIM_W - $clog2(TILE_H);
   localparam int unsigned TILE_COUNT_W = $clog2(CAP + 1);
-  // Queued keypoints lie within 44 consecutive stored rows, so within three tile rows.
+  // Queued keypoints lie within three tile rows of the oldest one, even at the top of a
+  // stripe where a reserve is clamped to its first row and they span up to 49 rows.
   localparam int unsigned BOUND = 3 * TILE_COLS * CAP;
 
   // TILE CAP
