@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in
 it. They worked concrete cases through it step by step, recomputed its
 budgets and reported only faults they could show. A second reading of the
 plan against the requirements added cases 13 to 17, the review of the
-record merge added cases 18 to 22, and faults that later tests found in
-the specification itself are cases 23 to 25. Each row gives the
+record merge added cases 18 to 22, faults that later tests found in
+the specification itself are cases 23 to 25, and the layout closure added
+cases 26 to 29. Each row gives the
 failing case, its severity, the fix now in the specification (or the reason
 for none) and the test or run that covers it.
 
@@ -327,3 +328,82 @@ plan could have shown them.
      - ``a_kp_span`` bound into every top-level test
        (``frame_dense_1024x88_s128`` and ``_s512`` reach the clamp), and the
        keypoint queue's bound proof
+
+Faults found in the plan by the layout closure
+----------------------------------------------
+
+These cases came out of laying out every unit on its own and timing the
+synthesized engine as a whole. The plan's port budgets and memory shapes
+caused them, and the last one is a case that the plan named but no
+top-level test reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 26
+     - Every unit port was timed as if it faced the registered bus fabric,
+       with inputs arriving at 20% of the period and outputs due 20% before
+       the next edge. The budgets of a path through several units then
+       added up to more than one period, so a path across three units met
+       every unit layout and failed in the whole engine. The whole-engine
+       check found the refiner's ``tail_r`` through the candidate queue's
+       read side to the selector's ``rows_done_r`` at -724.7 ps.
+     - serious
+     - Unit ports are timed against a virtual clock (``unit_clk``) that
+       stands for the neighbouring unit. An output must leave within 25%
+       of the period and an input arrives at 35%, so no path from an input
+       port to an output port of a unit can pass, and every boundary is
+       registered in the RTL. Engine ports keep the fabric budget. A port
+       that carries a setting held through a pass may be excepted in
+       ``syn/skr_sift.sdc`` with its reason.
+     - ``make pnr`` (every unit with the new budgets at WC and BC) and
+       ``make synth`` (the whole-engine check)
+   * - 27
+     - The port budgets kept no share of the period for the wire between
+       two units and the skew between their clock pins, and hold at a unit
+       port was checked against the same fabric figures, so a boundary
+       path that met both unit layouts could still fail setup or hold once
+       the units were joined.
+     - serious
+     - The 10% of the period (174 ps) between an output's 25% and an
+       input's 35% is kept for the wire and the skew. Hold is budgeted
+       apart from a skew limit of 50 ps between clock pins and a fastest
+       clock-to-output of 30 ps at BC, so an input may change 20 ps before
+       its own edge and an output no earlier than 20 ps after it. Hold is
+       repaired in the receiving unit.
+     - ``make pnr`` (every unit with the new budgets at WC and BC) and
+       ``make synth`` (the whole-engine check)
+   * - 28
+     - The 1R1W arrays were mapped to ``fakeregfile_128x64`` and
+       ``fakeregfile_64x64``, whose pins the router could not reach. The
+       detector, stripe fetcher, selector, keypoint queue and record merge
+       ended with 1,245, 117, 1,322, 1,406 and 357 router violations at
+       these pins, and full halos, lower utilization and macros in columns
+       did not clear them. The refiner's ``fakeregfile_32x46`` arrays
+       routed clean.
+     - serious
+     - Each 1R1W array must use a shape that routes clean, chosen by area
+       and macro count among ``fakeregfile_32x46``, one-port macros split
+       by parity or bank, and flops for small arrays, with the throughput
+       of every unit kept. Open until the five units route with no
+       violation.
+     - ``make pnr`` (no router violation in any unit)
+   * - 29
+     - A row with an odd number of column pairs puts one more access on a
+       half of the filter bank's base line buffer than it has clocks, and
+       the filter bank parks that write-back in a side register. A legal
+       frame reaches it only in octave 3 when the width divided by 16 is
+       odd (720 columns give octave 3 90 columns and rows of 101 pairs),
+       and only the filter bank's own testbench had such rows.
+     - minor
+     - Two four-octave top-level tests of ``pyramid_384x216`` cropped to
+       208 columns, whose octave 3 is 26 columns wide with rows of 69 pairs
+       and holds 9 of the frame's 13 records. Each test checks from the
+       frame's geometry that octave 3 alone has odd rows.
+     - ``frame_pyramid_208x216_s64`` and ``_s128`` against the model
