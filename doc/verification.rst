@@ -220,6 +220,12 @@ are not in the build yet.
      - four octaves whose last octave has an odd height: 16x9, where no
        candidate fits the border rule, 16x11 with a keypoint in its only
        candidate row, and 48x27 with ten keypoints, the lowest at row 21
+   * - ``frame_pyramid_208x216_s64``, ``_s128``
+     - four octaves of ``pyramid_384x216`` cropped to 208 columns. Octave 3
+       is 26 columns wide, so its rows carry 69 pixel pairs and the filter
+       bank ends each of them with a write-back in its side register. No
+       other octave of the frame has an odd count, and ``+ODD_PAIRS=3``
+       checks that from the frame's geometry
    * - ``frame_checker_64x64_octaves4_s64``, ``_s512``
      - the smallest frame with four octaves, whose last octave is 8x8
    * - ``frame_checker10_128x64_octaves2``, ``_octaves4``

@@ -33,6 +33,7 @@ TOP_TESTS := regs staged reset \
   frame_blobs_128x72_octaves4_s64 frame_blobs_128x72_octaves4_s128 frame_blobs_128x88_octaves4 \
   frame_pyramid_384x216_s64 frame_pyramid_384x216_s256 frame_checker_64x64_octaves4_s64 \
   frame_checker_64x64_octaves4_s512 frame_checker10_128x64_octaves2 frame_checker10_128x64_octaves4 \
+  frame_pyramid_208x216_s64 frame_pyramid_208x216_s128 \
   peaks_ring_full_checker peaks_ring_full_blobs budget_off_dense_128x64 budget_off_dense_1024x88 \
   frame_dense_1024x88_s512 frame_dense_1024x88_s128 \
   $(TOP_MERGE_TESTS)
@@ -101,6 +102,17 @@ TOP_ARGS.frame_checker_64x64_octaves4_s64 := +TEST=frame +SCENE=checker_64x64 +S
   +STRIPE=64
 TOP_ARGS.frame_checker_64x64_octaves4_s512 := +TEST=frame +SCENE=checker_64x64 +SETTINGS=standard \
   +STRIPE=512 +TRAFFIC=harsh
+# Rows with an odd pair count, which the filter bank ends in its side
+# register. A stripe of w columns gives rows of (w + 112) / 2 pairs, so the
+# count is odd when w / 2 is. Cropped to 208 columns, the pyramid gives
+# octave 0 (208) 88, 88, 88 and 64 pairs at 64 and 120 and 96 at 128,
+# octave 1 (104) 88 and 76 at 64 and 108 at 128, octave 2 (52) 82 and
+# octave 3 (26) 69, with 9 of its 13 records. Only octave 3 is odd, which
+# +ODD_PAIRS checks.
+TOP_ARGS.frame_pyramid_208x216_s64 := +TEST=frame +SCENE=pyramid_384x216 +CROP_W=208 \
+  +SETTINGS=standard +STRIPE=64 +ODD_PAIRS=3
+TOP_ARGS.frame_pyramid_208x216_s128 := +TEST=frame +SCENE=pyramid_384x216 +CROP_W=208 \
+  +SETTINGS=standard +STRIPE=128 +TRAFFIC=harsh +ODD_PAIRS=3
 # The full-range 10-bit checkerboard over several octaves.
 TOP_ARGS.frame_checker10_128x64_octaves2 := +TEST=frame +SCENE=checker10_128x64 +FMT10=1 \
   +SETTINGS=standard +OCTAVES=2 +STRIPE=64 +TRAFFIC=harsh

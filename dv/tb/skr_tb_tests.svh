@@ -176,6 +176,19 @@ function automatic longint front_pairs();
   return pairs;
 endfunction
 
+// Octaves in which a stripe gives every row an odd number of pixel pairs, as a mask.
+function automatic int odd_pair_octaves();
+  int octaves = 0;
+  for (int octave = 0; octave < frame_octaves; octave++) begin
+    int width = frame_w >> octave;
+    for (int x0 = 0; x0 < width; x0 += frame_stripe) begin
+      int stripe = width - x0 < frame_stripe ? width - x0 : frame_stripe;
+      if ((stripe + 2 * HALO) / 2 % 2 == 1) octaves |= 1 << octave;
+    end
+  end
+  return octaves;
+endfunction
+
 // Waits for DONE, which must be the only enabled interrupt. A frame that
 // takes ten clocks a pixel pair is taken as hung.
 task automatic wait_done(input string what, input int clocks = 0);
@@ -371,6 +384,7 @@ endtask
 task automatic test_frame();
   string scene = "checker_64x64", settings = "one_octave";
   int fmt10 = 0, stripe = 64, crop = 0, octaves = 0, ring = 0, count;
+  int odd_octave = -1;
   void'($value$plusargs("SCENE=%s", scene));
   void'($value$plusargs("SETTINGS=%s", settings));
   void'($value$plusargs("FMT10=%d", fmt10));
@@ -378,9 +392,12 @@ task automatic test_frame();
   void'($value$plusargs("CROP_W=%d", crop));
   void'($value$plusargs("OCTAVES=%d", octaves));
   void'($value$plusargs("RING=%d", ring));
+  void'($value$plusargs("ODD_PAIRS=%d", odd_octave));
   skips_allowed = $test$plusargs("RING_MAY_FILL");
 
   program_frame(scene, settings, fmt10[0], stripe, crop, octaves, ring, count);
+  if (odd_octave >= 0)
+    check_equal(odd_pair_octaves(), 1 << odd_octave, "octaves with odd pair counts per row");
   if (skips_allowed) apb_write(REG_RING_WATERMARK, 2);
   expect_model_records();
   apb_write(REG_INT_ENABLE, IRQ_DONE);
