@@ -100,7 +100,7 @@ task automatic test_budget_off();
   void'($value$plusargs("STRIPE=%d", stripe));
   void'($value$plusargs("OCTAVES=%d", octaves));
   check(!BUDGET_EN, "the test needs the build with BUDGET_EN 0");
-  expect_reg(REG_BUILD, int'(DESC_EN) | int'(VERSION) << 8, '1, "BUILD without the selector");
+  expect_reg(REG_BUILD, skr_model_build(int'(DESC_EN), 0), '1, "BUILD without the selector");
 
   program_frame(scene, settings, 0, stripe, 0, octaves, 0, count);
   check(staged_regs.exists(int'(REG_BUDGET)) && staged_regs[int'(REG_BUDGET)][3:0] != 0,

@@ -44,6 +44,10 @@ package skr_tb_pkg;
   import "DPI-C" function int skr_model_record_stage_index(input int index);
   import "DPI-C" function int skr_model_pass_records(input int octave);
   import "DPI-C" function int skr_model_stage_full();
+  import "DPI-C" function int skr_model_build(
+    input int desc_en,
+    input int budget_en
+  );
   import "DPI-C" function int skr_model_counter(input int offset);
   import "DPI-C" function int skr_model_pass_counter(
     input int octave,

@@ -459,7 +459,7 @@ endtask
 // Register file, configuration checks and the first frame.
 task automatic test_regs();
   logic [31:0] data;
-  int unsigned build = int'(DESC_EN) | int'(BUDGET_EN) << 1 | 2 << 8;
+  int unsigned build = skr_model_build(int'(DESC_EN), int'(BUDGET_EN));
   int count;
   int unmapped[] = '{
       'h01C,

@@ -28,6 +28,10 @@
 #define REG_COUNTER 0x100
 #define NUM_COUNTERS 21
 
+/* BUILD */
+#define VERSION_MAJOR 0
+#define VERSION_MINOR 2
+
 enum {
   CNT_CANDIDATES,
   CNT_ACCEPTED,
@@ -668,6 +672,10 @@ int skr_model_pass_counter(int octave, int offset) {
   if (octave < 0 || octave >= num_octaves || offset & 3 || index < 0 || index >= NUM_COUNTERS)
     return 0;
   return (int)pass_counters[octave][index];
+}
+
+int skr_model_build(int desc_en, int budget_en) {
+  return (desc_en != 0) | (budget_en != 0) << 1 | VERSION_MAJOR << 12 | VERSION_MINOR << 8;
 }
 
 int skr_model_counter(int offset) {

@@ -42,6 +42,8 @@ int skr_model_record_stage_index(int index);
 int skr_model_pass_records(int octave);
 /* 1 when a pass exceeded the staging capacity (ERR_INFO.STAGE_FULL) */
 int skr_model_stage_full(void);
+/* BUILD register value of a build with these options */
+int skr_model_build(int desc_en, int budget_en);
 /* Counter register value at its APB offset, for a ring that never fills */
 int skr_model_counter(int offset);
 /* The same at the end of pass o, for a frame stopped in a later pass */
