@@ -156,7 +156,8 @@ frame affects only the next one. Live registers act at once.
      - RO
      - live
      - build
-     - bit 0 ``DESC_EN``, bit 1 ``BUDGET_EN``, bits 15:8 version (2)
+     - bit 0 ``DESC_EN``, bit 1 ``BUDGET_EN``, bits 15:12 major version
+       (1), bits 11:8 minor version (0)
    * - 0x008
      - ``CTRL``
      - WO

@@ -29,8 +29,8 @@
 #define NUM_COUNTERS 21
 
 /* BUILD */
-#define VERSION_MAJOR 0
-#define VERSION_MINOR 2
+#define VERSION_MAJOR 1
+#define VERSION_MINOR 0
 
 enum {
   CNT_CANDIDATES,
