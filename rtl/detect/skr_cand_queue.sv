@@ -1,4 +1,4 @@
-// Candidate snapshot queue in a two-port RAM, with the head held at its read port.
+// Candidate snapshot queue in a two-port RAM, with its head in a register.
 module skr_cand_queue
   import skr_pkg::*;
 #(
@@ -16,7 +16,7 @@ module skr_cand_queue
     output logic  o_room_low,    // fewer than ROOM entries free
     output logic  o_empty,
     output logic  o_cand_valid,
-    input  logic  i_cand_ready,
+    input  logic  i_cand_ready,  // the head may pass in the next clock
     output cand_t o_cand
 );
 
@@ -24,23 +24,37 @@ module skr_cand_queue
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
   localparam logic [COUNT_W-1:0] LOW_COUNT = COUNT_W'(DEPTH - ROOM);
 
-  logic [COUNT_W-1:0] count_r;  // every entry, the head included
+  logic [COUNT_W-1:0] count_r;  // every entry, the read one and the head included
   logic [COUNT_W-1:0] count_nxt;
   logic [COUNT_W-1:0] stored_r;  // entries not yet read from the RAM
   logic [COUNT_W-1:0] stored_nxt;
   logic [ADDR_W-1:0] wr_ptr_r;
   logic [ADDR_W-1:0] rd_ptr_r;
+  logic ready_r;
+  logic read_valid_r;  // the RAM output holds an entry that is not yet the head
+  logic read_valid_nxt;
   logic head_valid_r;
   logic head_valid_nxt;
   logic room_low_r;
   logic pop;
+  logic head_load;
   logic rd_en;
+  logic [CAND_W-1:0] read_bits;
+  cand_t head_r;
 
   // HEAD
-  // The RAM output holds the head, so a read is issued only when the head is empty or leaves.
-  assign pop = head_valid_r && i_cand_ready;
-  assign rd_en = (stored_r != '0) && (!head_valid_r || pop);
-  assign head_valid_nxt = rd_en || (head_valid_r && !pop);
+  // The consumer's ready is registered here, so a pass and every decision below come
+  // from registers, and the head leaves from a register. The RAM output holds the
+  // next entry, which keeps one pass a clock.
+  assign pop = head_valid_r && ready_r;
+  assign head_load = read_valid_r && (!head_valid_r || pop);
+  assign rd_en = (stored_r != '0) && (!read_valid_r || head_load);
+  assign read_valid_nxt = rd_en || (read_valid_r && !head_load);
+  assign head_valid_nxt = head_load || (head_valid_r && !pop);
+
+  always_ff @(posedge i_clk) begin
+    if (head_load) head_r <= cand_t'(read_bits);
+  end
 
   // OCCUPANCY
   always_comb begin
@@ -58,11 +72,15 @@ module skr_cand_queue
       stored_r     <= '0;
       wr_ptr_r     <= '0;
       rd_ptr_r     <= '0;
+      ready_r      <= 1'b0;
+      read_valid_r <= 1'b0;
       head_valid_r <= 1'b0;
       room_low_r   <= 1'b0;
     end else begin
       count_r      <= count_nxt;
       stored_r     <= stored_nxt;
+      ready_r      <= i_cand_ready;
+      read_valid_r <= read_valid_nxt;
       head_valid_r <= head_valid_nxt;
       room_low_r   <= (count_nxt > LOW_COUNT);
       if (i_push) wr_ptr_r <= wr_ptr_r + 1'b1;
@@ -79,7 +97,7 @@ module skr_cand_queue
       .i_rst_n  (i_rst_n),
       .i_rd_en  (rd_en),
       .i_rd_addr(rd_ptr_r),
-      .o_rd_data(o_cand),
+      .o_rd_data(read_bits),
       .i_wr_en  (i_push),
       .i_wr_addr(wr_ptr_r),
       .i_wr_data(i_cand)
@@ -89,6 +107,7 @@ module skr_cand_queue
   assign o_room_low   = room_low_r;
   assign o_empty      = (count_r == '0);
   assign o_cand_valid = head_valid_r;
+  assign o_cand       = head_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -107,7 +126,7 @@ module skr_cand_queue
 
   a_count_split :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      count_r == stored_r + COUNT_W'(head_valid_r))
+      count_r == stored_r + COUNT_W'(read_valid_r) + COUNT_W'(head_valid_r))
   else $error("skr_cand_queue: occupancy mismatch");
 
   a_pointers :
@@ -117,7 +136,7 @@ module skr_cand_queue
 
   a_head_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      o_cand_valid && !i_cand_ready && !i_flush |=> o_cand_valid && $stable(
+      o_cand_valid && !pop && !i_flush |=> o_cand_valid && $stable(
       o_cand
   ))
   else $error("skr_cand_queue: head changed while waiting");

@@ -375,7 +375,14 @@ module skr_detect
       .o_cand      (o_cand)
   );
 
-  assign o_cand_pulse = cap_write;
+  logic cand_pulse_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) cand_pulse_r <= 1'b0;
+    else cand_pulse_r <= cap_write;
+  end
+
+  assign o_cand_pulse = cand_pulse_r;
 
   // IDLE
   logic flags_clear;

@@ -162,14 +162,19 @@ module tb_detect;
 
   initial verbose = $test$plusargs("verbose");
 
+  // A candidate passes in the clock after a ready, as the refiner gives it.
+  logic cand_ready_prev;
+
   always @(posedge clk) begin
     if (!rst_n) cand_ready <= 1'b0;
     else cand_ready <= ($urandom_range(99) < ready_percent);
+    if (!rst_n || flush) cand_ready_prev <= 1'b0;
+    else cand_ready_prev <= cand_ready;
   end
 
   always @(posedge clk) begin
     if (rst_n && cand_pulse) pulses <= pulses + 1;
-    if (rst_n && cand_valid && cand_ready) begin
+    if (rst_n && cand_valid && cand_ready_prev) begin
       if (verbose)
         $display(
             "tb_detect: took octave %0d level %0d (%0d, %0d)",
