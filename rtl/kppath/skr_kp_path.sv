@@ -110,7 +110,15 @@ module skr_kp_path
   dim_t        oldest_cand_y;
   logic        cand_rows_idle;
 
-  assign cand_take = i_cand_valid && o_cand_ready;
+  // A candidate passes in the clock after the refiner's ready, as the queue registers it.
+  logic cand_ready_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) cand_ready_prev_r <= 1'b0;
+    else cand_ready_prev_r <= o_cand_ready;
+  end
+
+  assign cand_take = i_cand_valid && cand_ready_prev_r;
   assign res_take  = res_valid && res_ready;
 
   skr_cand_rows #(

@@ -17,7 +17,6 @@ module skr_refine
     output logic                     o_idle         // no candidate or result inside
 );
 
-  localparam int unsigned BOX_W = $bits(dog_box_t);
   localparam int unsigned RES_W = $bits(refine_res_t);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
@@ -33,12 +32,11 @@ module skr_refine
   logic [USED_W-1:0] used_r;
   logic [NUM_SLOTS-1:0] done_r;
   logic accept;
+  logic relocate;
+  logic relocate_r;  // first fit that moves within the level range
   logic reissue_r;
   fit_tag_t reissue_tag_r;
   logic res_rd_en;
-
-  assign o_cand_ready = !reissue_r && (used_r != ALL_SLOTS);
-  assign accept = i_cand_valid && o_cand_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -53,35 +51,73 @@ module skr_refine
     end
   end
 
+  // CANDIDATE READY
+  // o_cand_ready is decided a clock ahead and registered by the queue as well, so a
+  // candidate passes in the clock after a ready. Its slot is counted for the two readies
+  // still open, and no ready is given for the clock in which a second fit issues.
+  logic ready_r;
+  logic ready_prev_r;
+  logic ready_nxt;
+  logic [USED_W:0] used_open;
+
+  assign used_open = (USED_W + 1)'(used_r) + (USED_W + 1)'(ready_r) + (USED_W + 1)'(ready_prev_r);
+  assign ready_nxt = !relocate && (used_open < (USED_W + 1)'(NUM_SLOTS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      ready_r      <= 1'b1;
+      ready_prev_r <= 1'b0;
+    end else begin
+      ready_r      <= ready_nxt;
+      ready_prev_r <= ready_r;
+    end
+  end
+
+  assign o_cand_ready = ready_r;
+  assign accept = i_cand_valid && ready_prev_r;
+
   // SNAPSHOT STORE
   // A snapshot is read SNAPSHOT_AGE clocks after acceptance, one clock after its first
   // fit leaves, so fewer entries than slots suffice and the store is addressed by the
-  // low slot bits.
+  // low slot bits. It is written a clock after acceptance from a register, which keeps
+  // the candidate port off the macros.
   localparam int unsigned SNAPSHOT_AGE = FIT_LATENCY + 2;
 
-  logic relocate_r;  // first fit that moves within the level range
+  logic snap_valid_r;
+  logic [SNAPSHOT_ADDR_W-1:0] snap_addr_r;
+  snapshot_t snap_r;
   fit_tag_t fitted_tag_r;
+  snapshot_t stored;
   dog_box_t stored_box;
-  logic [BOX_W-1:0] stored_bits;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) snap_valid_r <= 1'b0;
+    else snap_valid_r <= accept;
+  end
+
+  always_ff @(posedge i_clk) begin
+    snap_addr_r <= tail_r[SNAPSHOT_ADDR_W-1:0];
+    snap_r      <= snapshot_of(i_cand.box);
+  end
 
   skr_ram_1r1w #(
       .DEPTH(SNAPSHOT_DEPTH),
-      .WIDTH(BOX_W)
+      .WIDTH($bits(snapshot_t))
   ) u_snapshots (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_rd_en  (relocate_r),
       .i_rd_addr(fitted_tag_r.slot[SNAPSHOT_ADDR_W-1:0]),
-      .o_rd_data(stored_bits),
-      .i_wr_en  (accept),
-      .i_wr_addr(tail_r[SNAPSHOT_ADDR_W-1:0]),
-      .i_wr_data(i_cand.box)
+      .o_rd_data(stored),
+      .i_wr_en  (snap_valid_r),
+      .i_wr_addr(snap_addr_r),
+      .i_wr_data(snap_r)
   );
 
-  assign stored_box = dog_box_t'(stored_bits);
+  assign stored_box = box_of(stored);
 
   // ISSUE
-  // A second fit takes the clock after its snapshot read, and new candidates wait for it.
+  // A second fit takes the clock after its snapshot read, and no candidate is accepted then.
   stencil_t issue_stencil;
   fit_tag_t issue_tag;
   logic issue_valid_r;
@@ -174,13 +210,15 @@ module skr_refine
   assign fit_new_level = $signed({2'b00, fit_tag.level}) + 4'(fit_step[AXIS_S]);
   assign fit_in_range = (fit_new_level >= 4'sd1) && (fit_new_level <= 4'sd3);
 
+  assign relocate = fit_valid && !fit_tag.second && !fit_singular && (fit_step != '0) && fit_in_range;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       fitted_valid_r <= 1'b0;
       relocate_r     <= 1'b0;
     end else begin
       fitted_valid_r <= fit_valid;
-      relocate_r     <= fit_valid && !fit_tag.second && !fit_singular && (fit_step != '0) && fit_in_range;
+      relocate_r     <= relocate;
     end
   end
 
@@ -411,10 +449,15 @@ module skr_refine
 
   a_cand_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      i_cand_valid && !o_cand_ready && !i_flush |=> i_cand_valid && $stable(
+      i_cand_valid && !accept && !i_flush |=> i_cand_valid && $stable(
       i_cand
   ))
   else $error("skr_refine: candidate changed while waiting");
+
+  a_accept_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      accept |-> !reissue_r && (used_r < ALL_SLOTS))
+  else $error("skr_refine: candidate accepted without an issue clock or a slot");
 
   a_res_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

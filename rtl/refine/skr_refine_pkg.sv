@@ -104,6 +104,52 @@ package skr_refine_pkg;
   localparam int unsigned SNAPSHOT_ADDR_W = $clog2(SNAPSHOT_DEPTH);
   typedef logic [SLOT_W-1:0] slot_t;
 
+  // SNAPSHOTS
+  // No stencil reads the eight corners of the box, since a fit offsets at most two axes
+  // from a centre moved by at most one sample, so the store leaves them out.
+  localparam int unsigned SNAPSHOT_SAMPLES = BOX * BOX * BOX - 8;
+  typedef dog_t [SNAPSHOT_SAMPLES-1:0] snapshot_t;
+
+  function automatic logic box_corner(int level, int row, int col);
+    return (level % (BOX - 1) == 0) && (row % (BOX - 1) == 0) && (col % (BOX - 1) == 0);
+  endfunction
+
+  function automatic snapshot_t snapshot_of(dog_box_t box);
+    snapshot_t snapshot;
+    int sample;
+    sample = 0;
+    for (int level = 0; level < BOX; level++) begin
+      for (int row = 0; row < BOX; row++) begin
+        for (int col = 0; col < BOX; col++) begin
+          if (!box_corner(level, row, col)) begin
+            snapshot[sample] = box[level][row][col];
+            sample++;
+          end
+        end
+      end
+    end
+    return snapshot;
+  endfunction
+
+  function automatic dog_box_t box_of(snapshot_t snapshot);
+    dog_box_t box;
+    int sample;
+    sample = 0;
+    for (int level = 0; level < BOX; level++) begin
+      for (int row = 0; row < BOX; row++) begin
+        for (int col = 0; col < BOX; col++) begin
+          if (box_corner(level, row, col)) begin
+            box[level][row][col] = '0;
+          end else begin
+            box[level][row][col] = snapshot[sample];
+            sample++;
+          end
+        end
+      end
+    end
+    return box;
+  endfunction
+
   // OUTCOME
   typedef enum logic [2:0] {
     REFINE_ACCEPTED = 3'd0,

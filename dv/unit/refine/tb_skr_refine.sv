@@ -99,6 +99,8 @@ module tb_skr_refine;
   longint unsigned accepts;
   longint unsigned held_clocks;
   logic cand_ready_seen;
+  logic cand_ready_prev;
+  logic cand_take;
   longint unsigned last_progress;
   longint unsigned accept_cycles[$];
   longint unsigned latency_min;
@@ -810,14 +812,18 @@ module tb_skr_refine;
     cand_valid = 1'b0;
   endtask
 
-  // The handshake is sampled on the rising edge and read by the driver after it.
+  // The handshake is sampled on the rising edge and read by the driver after it. A
+  // candidate passes in the clock after a ready, as the candidate queue registers it.
+  assign cand_take = cand_valid && cand_ready_prev;
+
   always @(posedge clk) begin
-    cand_ready_seen <= cand_valid && cand_ready;
-    if (rst_n && cand_valid && cand_ready) begin
+    cand_ready_prev <= rst_n && !flush && cand_ready;
+    cand_ready_seen <= cand_take;
+    if (rst_n && cand_take) begin
       accepts++;
       accept_cycles.push_back(cycle);
     end
-    if (rst_n && cand_valid && !cand_ready) held_clocks++;
+    if (rst_n && cand_valid && !cand_take) held_clocks++;
   end
 
   always @(negedge clk) begin
@@ -902,7 +908,7 @@ module tb_skr_refine;
   // WATCHDOG
   // A run that stops making progress with work outstanding ends as a failure.
   always @(posedge clk) begin
-    if (rst_n && cand_valid && cand_ready) last_progress <= cycle;
+    if (rst_n && cand_take) last_progress <= cycle;
     if (rst_n && (cand_valid || scoreboard.size() != 0) && cycle - last_progress > WATCHDOG_CLOCKS) begin
       failed++;
       $display("FAIL no progress for %0d clocks with %0d results outstanding", WATCHDOG_CLOCKS,
@@ -1049,9 +1055,14 @@ module tb_skr_refine;
     scoreboard.push_back(entry);
     rst_n = 1'b1;
     @(negedge clk);
+    if (!cand_ready_prev || cand_ready_seen) begin
+      failed++;
+      $display("FAIL no ready in the first clock after reset");
+    end
+    @(negedge clk);
     if (!cand_ready_seen) begin
       failed++;
-      $display("FAIL candidate refused in the first clock after reset");
+      $display("FAIL candidate refused in the second clock after reset");
     end
     cand_valid = 1'b0;
     drive_phase(MAX_CLOCKS);
