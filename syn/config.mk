@@ -65,5 +65,10 @@ export HOLD_SLACK_MARGIN ?= 10
 export TNS_END_PERCENT ?= 100
 
 # HOOKS
+# Unit ports are timed against this unit's own clock insertion once the tree
+# is built. The flow repairs timing before its POST_CTS hook, so that repair is
+# skipped and syn/port_latency.tcl runs it after setting the port delays.
 export PRE_CTS_TCL = $(SKR_ROOT)/syn/time_reset.tcl
+export POST_CTS_TCL = $(SKR_ROOT)/syn/port_latency.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
 export POST_FINAL_REPORT_TCL = $(SKR_ROOT)/syn/final_figures.tcl
