@@ -120,11 +120,20 @@ y + 15 arrives.
 ``skr_detect`` takes ``i_freeze``, ``i_frame_w`` and ``i_frame_h`` (the
 octave size, static during a pass), ``i_octave``, ``i_contrast``,
 ``i_g_valid`` and ``i_g``. It gives ``o_freeze_req``, ``o_cand_pulse`` (one
-clock per detected candidate), ``o_idle``, and the candidate queue head
-``o_cand_valid``, ``o_cand`` (``cand_t``) with ``i_cand_ready``. The
-candidate queue holds 64 snapshots in SRAM and raises the freeze while
-fewer than 8 entries are free. Candidates enter it in the order of the
-algorithm specification.
+clock per detected candidate, in the clock after its write to the queue),
+``o_idle``, and the candidate queue head ``o_cand_valid``, ``o_cand``
+(``cand_t``) with ``i_cand_ready``. The candidate queue holds 64 snapshots
+and raises the freeze while fewer than 8 entries are free. Candidates enter
+it in the order of the algorithm specification.
+
+The head and its valid bit leave from registers. The RAM output behind the
+head holds the next entry, so a candidate can pass every clock, and the
+queue's count covers both. The queue registers ``i_cand_ready`` before it
+uses it, so a candidate passes in each clock in which ``o_cand_valid`` is
+high and ``i_cand_ready`` was high in the clock before. The refiner's ready
+also comes from a register, so no path runs from an input of one unit to an
+output of the other. A candidate written in clock t is at the head from
+clock t + 3 on.
 
 The extremum flags of a column pair are known three shifts before the pair
 reaches capture, which is FREEZE_LAT + 1. The detector raises the freeze
@@ -413,10 +422,21 @@ singular, 4 unstable), the detected level and a ``keypoint_t``, whose fields
 are defined for the first three outcomes. One fit enters its 28-stage
 pipeline a clock. The move and the level range test of a finished fit are
 registered before the relocation is decided, so a relocated candidate's
-second fit enters two clocks after its first fit leaves, holding the input
-for that clock. Up to 64 candidates can be inside, and later results wait
-behind a relocated one. ``i_contrast`` and ``i_edge_ratio`` must hold while
-a candidate is inside.
+second fit enters two clocks after its first fit leaves, and no candidate
+is accepted in that clock. Up to 64 candidates can be inside, and later
+results wait behind a relocated one. ``i_contrast`` and ``i_edge_ratio``
+must hold while a candidate is inside.
+
+``o_cand_ready`` is a register decided a clock ahead. A ready in clock t
+accepts the candidate that is valid in clock t + 1, and ``skr_kp_path``
+registers the ready as the queue does to count the candidates taken. The
+refiner gives no ready for the clock of a second fit, and it counts the two
+readies still open against its 64 slots. A snapshot is written to the
+store a clock after acceptance from a register, so the candidate port
+reaches only flops and the stencil of the first fit. The store holds the
+117 samples of the box that a stencil can read. A fit reads at most two
+axes off its centre, which moves by at most one sample, so the eight
+corners of the box are never read and are not stored.
 
 ``skr_recip`` (13 clocks), ``skr_rsqrt`` (17 clocks) and the CORDIC pair
 ``skr_cordic_vector`` and ``skr_cordic_rotate`` (15 clocks, ``LANES``
@@ -665,10 +685,10 @@ These are the macros of the build with the descriptor and the budget, as
      - 7,797
    * - refine
      - snapshots
-     - 32 x 2,125
+     - 32 x 1,989
      - fakeregfile_32x46
-     - 46
-     - 3,791
+     - 44
+     - 3,626
    * - refine
      - results
      - 64 x 216
@@ -730,9 +750,8 @@ These are the macros of the build with the descriptor and the budget, as
      - 203
      - 194,614
 
-The snapshot tiling has 47 columns, but the last one holds only bits of the
-box's corner sample, which no stencil reads, so synthesis removes it. The
-window banks use 192 of the 256 bits of each word, which is why their
+The snapshot store leaves out the box's corners, so every column of its
+tiling is read and synthesis keeps each macro of the RTL. The window banks use 192 of the 256 bits of each word, which is why their
 tiling has a third more area than one of 64-bit macros in exchange for a
 third of the macros. The key store packs three 12-bit rows into each
 36-bit word. With one row a word its only tiling within the margin would be
