@@ -111,7 +111,7 @@ module skr_kp_path
   logic        cand_rows_idle;
 
   // A candidate passes in the clock after the refiner's ready, as the queue registers it.
-  logic cand_ready_prev_r;
+  logic        cand_ready_prev_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) cand_ready_prev_r <= 1'b0;

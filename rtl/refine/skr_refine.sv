@@ -65,7 +65,7 @@ module skr_refine
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      ready_r      <= 1'b1;
+      ready_r      <= 1'b1;  // an empty refiner has room
       ready_prev_r <= 1'b0;
     end else begin
       ready_r      <= ready_nxt;

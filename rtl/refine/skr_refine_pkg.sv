@@ -123,7 +123,7 @@ package skr_refine_pkg;
         for (int col = 0; col < BOX; col++) begin
           if (!box_corner(level, row, col)) begin
             snapshot[sample] = box[level][row][col];
-            sample++;
+            sample = sample + 1;
           end
         end
       end
@@ -142,7 +142,7 @@ package skr_refine_pkg;
             box[level][row][col] = '0;
           end else begin
             box[level][row][col] = snapshot[sample];
-            sample++;
+            sample = sample + 1;
           end
         end
       end
