@@ -5,10 +5,12 @@ import sys
 
 FIGURES = ["cells", "macros", "unrouted_nets", "setup_slack_ps_WC", "hold_slack_ps_WC",
            "setup_slack_ps_BC", "hold_slack_ps_BC"]
+LATENCY_FIGURES = ["insertion_max_ps", "insertion_min_ps"]
 COLUMNS = ["cells", "macros", "area_um2", "setup_slack_ps_WC", "hold_slack_ps_WC",
-           "setup_slack_ps_BC", "hold_slack_ps_BC", "drc", "unrouted_nets", "seconds"]
+           "setup_slack_ps_BC", "hold_slack_ps_BC", "drc", "unrouted_nets",
+           "insertion_max_ps", "insertion_min_ps", "seconds"]
 HEADINGS = ["cells", "macros", "area_um2", "setup_WC", "hold_WC", "setup_BC", "hold_BC",
-            "drc", "unrouted", "seconds"]
+            "drc", "unrouted", "clk_max", "clk_min", "seconds"]
 
 
 def read_block(folder):
@@ -22,6 +24,13 @@ def read_block(folder):
         words = line.split()
         if len(words) != 2 or words[0] not in FIGURES:
             raise ValueError(f"{figures_path}:{number}: cannot parse '{line}'")
+        values[words[0]] = float(words[1])
+
+    latency_path = reports / "4_port_latency.rpt"
+    for number, line in enumerate(latency_path.read_text().splitlines(), 1):
+        words = line.split()
+        if len(words) != 2 or words[0] not in LATENCY_FIGURES:
+            raise ValueError(f"{latency_path}:{number}: cannot parse '{line}'")
         values[words[0]] = float(words[1])
 
     route = json.loads((logs / "5_2_route.json").read_text())
@@ -51,7 +60,7 @@ def route_note(folder):
 
 def main():
     status = 0
-    print("slacks in ps, run time in seconds")
+    print("slacks and clock insertion (largest, least) in ps, run time in seconds")
     print(f"{'top':18}" + "".join(f"{name:>10}" for name in HEADINGS))
     for argument in sys.argv[1:]:
         folder = pathlib.Path(argument)
@@ -61,7 +70,8 @@ def main():
             print(f"skr_{folder.name:14} FAILED: {error}{route_note(folder)}")
             status = 1
             continue
-        row = "".join(f"{values[name]:>10.1f}" if "slack" in name or name == "area_um2"
+        row = "".join(f"{values[name]:>10.1f}" if name.endswith("_ps") or "slack" in name
+                      or name == "area_um2"
                       else f"{values[name]:>10.0f}" for name in COLUMNS)
         verdict = ""
         if any(values[name] < 0 for name in COLUMNS) or values["drc"] > 0 or values["unrouted_nets"] > 0:
