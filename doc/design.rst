@@ -772,3 +772,89 @@ under 1 kbit are left out.
 ``i_push``, ``i_data``, ``o_full``, ``i_pop``, ``o_data``, ``o_empty`` and
 ``o_count``. Pushing when full and popping when empty are assertion
 failures.
+
+Timing between units
+--------------------
+
+Every unit is laid out and timed on its own, so we give each unit port a
+share of the 575 MHz period (1,739 ps) and time the unit against it. A path
+from a flop of one unit to a flop of another then meets the clock once both
+units meet their shares. The shares are set in ``syn/skr_sift.sdc``:
+
+- A unit output must leave within 25% of the period after the clock edge,
+  clock-to-output included.
+- A unit input arrives at 35% of the period and may use the remaining 65%,
+  less setup.
+- The other 10% (174 ps) is kept for the wire between the two units and the
+  skew between their clock pins.
+
+A path from an input port of a unit to one of its output ports would need
+both shares at once, so no such path may exist. A failing boundary path is
+mended in the RTL by registering the boundary, for example with a ready
+decided a clock ahead from registered state, a skid or output register on
+a queue head, or an output taken straight from a flop.
+
+The clock pins of two neighbouring units may differ by at most 50 ps. This
+limit is what hold between units rests on, because the fastest
+clock-to-output of an ASAP7 flop at the BC corner is only 30 ps. An input
+may therefore change 20 ps before its own clock edge, and an output must not
+change earlier than 20 ps before the neighbour's edge. Hold is repaired
+inside the receiving unit.
+
+The ports of the engine (``i_axi_*``, ``o_axi_*``, the APB4 ports and
+``o_irq``) face a registered bus fabric instead, which keeps 20% of the
+period on its side. They are timed against ``clk`` itself, and the reset
+input gets the same budget once its tree is buffered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - clock
+     - max delay (ps)
+     - min delay (ps)
+   * - unit inputs
+     - ``unit_clk``
+     - 608.65 (35%)
+     - -20
+   * - unit outputs
+     - ``unit_clk``
+     - 1,304.25 (75%)
+     - 20
+   * - engine inputs
+     - ``clk``
+     - 347.8 (20%)
+     - 20
+   * - engine outputs
+     - ``clk``
+     - 347.8 (20%)
+     - 0
+
+Both clocks have 40 ps of uncertainty. ``unit_clk`` is a virtual clock that
+stands for the neighbouring unit on the same clock tree. Until clock tree
+synthesis every clock is ideal. After it, an ideal ``unit_clk`` would leave
+every input to be padded for hold by the whole tree latency, so the
+neighbour's flops are taken
+to have this unit's own insertion delay, the largest for setup and the
+least for hold. ``syn/port_latency.tcl`` measures both on the register
+clock pins (the largest comes from WC, the least from BC) and then:
+
+- Each unit input is timed from the clock pin of the latest flop for setup
+  and of the earliest flop for hold, given as a reference pin, so every
+  corner uses its own arrival at that pin.
+- ``unit_clk`` gets the largest insertion as its source latency, which
+  captures the outputs' setup checks there.
+- Every unit output's min delay is raised by the spread between the largest
+  and the least insertion, so the outputs' hold checks capture at the least.
+
+One source latency serves both corners, so at BC an output's setup check
+also captures at the WC insertion, which is looser than the neighbour's
+own BC insertion. The hook writes both insertion delays to
+``4_port_latency.rpt`` among the layout reports, and the figures of a
+layout include them.
+
+A port that carries a setting held static through a pass (frame
+parameters, kernels, thresholds captured at frame start) may be excepted
+with a false path from the port. These exceptions are listed one per line,
+each with its reason, in the section "STATIC SETTINGS" at the end of
+``syn/skr_sift.sdc``. No other timing exception is allowed.
