@@ -1,3 +1,21 @@
+source [file join [file dirname [info script]] unit_ports.tcl]
+
+# UNIT PORTS AFTER ROUTING
+# The insertion set after clock tree synthesis came from estimated wires, so
+# it is measured again on the extracted ones before the figures are taken.
+# The constraints of the figures go beside 6_final.sdc, which the flow copies
+# from the routing stage.
+lassign [skr_read_insertion $::env(REPORTS_DIR)/4_port_latency.rpt] tree_latest tree_earliest
+set tree_spread [expr {$tree_latest - $tree_earliest}]
+set unit_inputs [skr_direction [skr_port_delays clk 1] input]
+set unit_outputs {}
+dict for {port bounds} [skr_direction [skr_port_delays unit_clk 0] output] {
+  dict set bounds min [expr {[dict get $bounds min] - $tree_spread}]
+  dict set unit_outputs $port $bounds
+}
+skr_time_unit_ports $unit_inputs $unit_outputs $::env(REPORTS_DIR)/6_port_latency.rpt
+write_sdc $::env(RESULTS_DIR)/6_figures.sdc
+
 set figures_file [open $::env(REPORTS_DIR)/6_figures.rpt w]
 set block [ord::get_db_block]
 

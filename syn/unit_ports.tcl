@@ -1,0 +1,114 @@
+# PORT DELAYS IN FORCE
+# Returns {input|output} -> port -> {min|max} -> delay for the port delays
+# against clock_name, those with a reference pin if referenced is 1 and the
+# others if 0. They are read back through write_sdc, so the classification of
+# the ports stays in syn/skr_sift.sdc alone.
+proc skr_port_delays {clock_name referenced} {
+  set sdc_copy $::env(OBJECTS_DIR)/unit_ports_in.sdc
+  write_sdc $sdc_copy
+  set sdc_file [open $sdc_copy r]
+  set lines [split [read $sdc_file] "\n"]
+  close $sdc_file
+
+  set pattern {^set_(input|output)_delay (\S+) -clock \[get_clocks \{(\S+)\}\] -(min|max) -add_delay( -reference_pin \[get_pins \{.+\}\])? \[get_ports \{(.+)\}\]$}
+  set delays [dict create]
+  foreach line $lines {
+    if {![string match {set_*put_delay *} $line]} { continue }
+    if {![regexp $pattern $line -> direction delay clock bound reference ports]} {
+      error "unit_ports.tcl: cannot read the port delay '$line'"
+    }
+    if {$clock ne $clock_name || ($reference ne "") != $referenced} { continue }
+    foreach port $ports {
+      dict set delays $direction $port $bound $delay
+    }
+  }
+  return $delays
+}
+
+# Returns the ports of one direction from the result of skr_port_delays.
+proc skr_direction {delays direction} {
+  if {[dict exists $delays $direction]} {
+    return [dict get $delays $direction]
+  }
+  return {}
+}
+
+# INSERTION DELAY
+# arrival_max_rise is the largest over the corners (WC) and arrival_min_rise
+# the least (BC).
+proc skr_insertion {} {
+  set latest_pin ""
+  set earliest_pin ""
+  set latest 0.0
+  set earliest 1e30
+  foreach pin [all_registers -clock_pins] {
+    set late [get_property $pin arrival_max_rise]
+    set early [get_property $pin arrival_min_rise]
+    if {$late ne "" && $late > $latest} {
+      set latest $late
+      set latest_pin $pin
+    }
+    if {$early ne "" && $early < $earliest} {
+      set earliest $early
+      set earliest_pin $pin
+    }
+  }
+  if {$latest_pin eq "" || $earliest_pin eq ""} {
+    error "unit_ports.tcl: no clocked pin has an arrival"
+  }
+  return [list $latest_pin $latest $earliest_pin $earliest]
+}
+
+# UNIT PORT TIMING
+# Inputs are launched from the clock pin of the latest flop for setup and of
+# the earliest flop for hold. A reference pin gives its own arrival at each
+# corner, where one latency would launch hold checks at WC from the BC least
+# and pad every input by the spread between the corners. The clock is clk,
+# because the source latency of unit_clk would be added to the pin's arrival.
+#
+# The reference pin of an output delay is not honoured, so unit_clk takes the
+# latest insertion as a source latency (without -source it would be dropped
+# once clocks are propagated). A latency range would capture every setup
+# check at the least, so one value is set and every min delay is raised by
+# the spread instead, which captures hold checks at the least insertion.
+#
+# inputs and outputs map each port to its delays as they were before any
+# latency, and report names the file that keeps the insertion measured.
+proc skr_time_unit_ports {inputs outputs report} {
+  lassign [skr_insertion] latest_pin latest earliest_pin earliest
+  set spread [expr {$latest - $earliest}]
+
+  dict for {port bounds} $inputs {
+    set port_object [get_ports $port]
+    unset_input_delay $port_object
+    set_input_delay -clock clk -max [dict get $bounds max] -reference_pin $latest_pin $port_object
+    set_input_delay -clock clk -min [dict get $bounds min] -reference_pin $earliest_pin -add_delay $port_object
+  }
+
+  set_clock_latency -source $latest [get_clocks unit_clk]
+
+  # A min delay given with -add_delay would leave the old one of the same
+  # clock in force, so it is given without.
+  dict for {port bounds} $outputs {
+    set min_delay [expr {[dict get $bounds min] + $spread}]
+    set_output_delay -clock unit_clk -min $min_delay [get_ports $port]
+  }
+
+  set report_file [open $report w]
+  puts $report_file "insertion_max_ps $latest"
+  puts $report_file "insertion_min_ps $earliest"
+  close $report_file
+  puts "unit ports: insertion [format %.1f $earliest] to [format %.1f $latest] ps,\
+    setup from [get_full_name $latest_pin], hold from [get_full_name $earliest_pin]"
+}
+
+# Reads back the insertion that a report of skr_time_unit_ports keeps.
+proc skr_read_insertion {report} {
+  set report_file [open $report r]
+  set figures [dict create]
+  foreach line [split [string trim [read $report_file]] "\n"] {
+    dict set figures [lindex $line 0] [lindex $line 1]
+  }
+  close $report_file
+  return [list [dict get $figures insertion_max_ps] [dict get $figures insertion_min_ps]]
+}
