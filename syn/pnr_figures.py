@@ -26,7 +26,7 @@ def read_block(folder):
             raise ValueError(f"{figures_path}:{number}: cannot parse '{line}'")
         values[words[0]] = float(words[1])
 
-    latency_path = reports / "4_port_latency.rpt"
+    latency_path = reports / "6_port_latency.rpt"
     for number, line in enumerate(latency_path.read_text().splitlines(), 1):
         words = line.split()
         if len(words) != 2 or words[0] not in LATENCY_FIGURES:
