@@ -834,10 +834,10 @@ Both clocks have 40 ps of uncertainty. ``unit_clk`` is a virtual clock that
 stands for the neighbouring unit on the same clock tree. Until clock tree
 synthesis every clock is ideal. After it, an ideal ``unit_clk`` would leave
 every input to be padded for hold by the whole tree latency, so the
-neighbour's flops are taken
-to have this unit's own insertion delay, the largest for setup and the
-least for hold. ``syn/port_latency.tcl`` measures both on the register
-clock pins (the largest comes from WC, the least from BC) and then:
+neighbour's flops are taken to have this unit's own insertion delay, the
+largest for setup and the least for hold. ``syn/port_latency.tcl`` measures
+both over the clock pins of the flops and macros (the largest comes from
+WC, the least from BC) and then sets the port delays as follows:
 
 - Each unit input is timed from the clock pin of the latest flop for setup
   and of the earliest flop for hold, given as a reference pin, so every
@@ -849,9 +849,15 @@ clock pins (the largest comes from WC, the least from BC) and then:
 
 One source latency serves both corners, so at BC an output's setup check
 also captures at the WC insertion, which is looser than the neighbour's
-own BC insertion. The hook writes both insertion delays to
-``4_port_latency.rpt`` among the layout reports, and the figures of a
-layout include them.
+own BC insertion.
+
+The insertion after clock tree synthesis comes from estimated wires, and
+after routing it was up to 45 ps lower in the filter bank. The timing repair
+of the router stage still uses the first measurement. Before the final
+figures are taken, ``syn/final_figures.tcl`` measures the insertion again on
+the extracted wires and sets the port delays again in the same way. Both
+measurements are kept among the layout reports (``4_port_latency.rpt`` and
+``6_port_latency.rpt``), and the table of layout figures shows the second.
 
 A port that carries a setting held static through a pass (frame
 parameters, kernels, thresholds captured at frame start) may be excepted
