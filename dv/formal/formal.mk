@@ -17,6 +17,8 @@ FORMAL_TASKS.stage_write := desc1_shape desc1_order desc0_shape desc0_order desc
 FORMAL_TASKS.base_writer := prove cover
 FORMAL_TASKS.window := banks banks_cover read read_cover
 FORMAL_TASKS.kp_queue := cap cap_cover bound bound_cover
+FORMAL_FILES += skid
+FORMAL_TASKS.skid := prove cover
 $(foreach file,$(FORMAL_FILES),$(foreach task,$(FORMAL_TASKS.$(file)), \
   $(eval FORMAL_SOURCE.$(file)_$(task) := $(FORMAL_DIR)/$(file).sby) \
   $(eval FORMAL_TASK.$(file)_$(task) := $(task))))
