@@ -8,6 +8,7 @@ fetch/skr_fetch_pkg.sv
 fetch/skr_fetch_issue.sv
 fetch/skr_fetch_unpack.sv
 fetch/skr_fetch.sv
+fetch/skr_axi_wr_core.sv
 fetch/skr_axi_wr_arb.sv
 fetch/skr_ring_writer.sv
 fetch/skr_base_writer.sv

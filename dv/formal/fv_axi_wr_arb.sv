@@ -1,4 +1,4 @@
-// Proof environment of skr_axi_wr_arb: two free writers and a free AXI subordinate.
+// Proof environment of the write arbiter core: two free writers and a free AXI subordinate.
 module fv_axi_wr_arb
   import skr_pkg::*;
 #(
@@ -111,7 +111,7 @@ module fv_axi_wr_arb
   logic                   axi_wlast;
   logic                   axi_bready;
 
-  skr_axi_wr_arb #(
+  skr_axi_wr_core #(
       .MAX_BURSTS(MAX_BURSTS)
   ) u_arb (
       .i_clk          (i_clk),

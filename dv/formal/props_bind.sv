@@ -16,7 +16,7 @@ bind skr_fifo skr_fifo_props #(
     .i_pick (1'b1)
 );
 
-bind skr_axi_wr_arb skr_axi_wr_arb_props #(
+bind skr_axi_wr_core skr_axi_wr_arb_props #(
     .MAX_BURSTS(MAX_BURSTS)
 ) u_wr_arb_props (
     .i_clk          (i_clk),

@@ -1,4 +1,4 @@
-// AXI write arbiter for the base writer and the ring writer, with one AWID.
+// AXI write arbiter for the base writer and the record writers, with registered writer ports.
 module skr_axi_wr_arb
   import skr_pkg::*;
 #(
@@ -46,183 +46,176 @@ module skr_axi_wr_arb
     input  logic  [           1:0] i_axi_bresp
 );
 
-  localparam int unsigned W_ORDER_DEPTH = 4;
-  localparam logic OWNER_BASE = 1'b0;
-  localparam logic OWNER_RING = 1'b1;
+  // Fields in the order of the slices' input concatenations.
+  typedef struct packed {
+    addr_t                addr;
+    logic [AXI_LEN_W-1:0] len;
+  } aw_word_t;
 
-  // ADDRESS ARBITRATION
-  logic                  awvalid_r;
-  addr_t                 awaddr_r;
-  logic  [AXI_LEN_W-1:0] awlen_r;
-  logic                  last_owner_r;  // owner of the last granted burst
-  logic                  aw_slot_free;
-  logic                  grant_base;
-  logic                  grant_ring;
-  logic                  grant;
-  logic                  w_order_full;
-  logic                  b_order_full;
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } w_word_t;
 
-  assign aw_slot_free = (!awvalid_r || i_axi_awready) && !w_order_full && !b_order_full;
+  // BASE WRITER SLICES
+  logic     base_aw_valid;
+  logic     base_aw_ready;
+  aw_word_t base_aw;
+  logic     base_w_valid;
+  logic     base_w_ready;
+  w_word_t  base_w;
 
-  // Alternate when both writers wait.
-  always_comb begin
-    grant_base = 1'b0;
-    grant_ring = 1'b0;
-    if (aw_slot_free) begin
-      if (i_base_aw_valid && i_ring_aw_valid) begin
-        grant_base = (last_owner_r == OWNER_RING);
-        grant_ring = (last_owner_r == OWNER_BASE);
-      end else begin
-        grant_base = i_base_aw_valid;
-        grant_ring = i_ring_aw_valid;
-      end
-    end
-  end
+  skr_skid #(
+      .WIDTH($bits(aw_word_t))
+  ) u_base_aw (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(i_base_aw_valid),
+      .o_ready(o_base_aw_ready),
+      .i_data ({i_base_aw_addr, i_base_aw_len}),
+      .o_valid(base_aw_valid),
+      .i_ready(base_aw_ready),
+      .o_data (base_aw)
+  );
 
-  assign grant = grant_base || grant_ring;
-  assign o_base_aw_ready = grant_base;
-  assign o_ring_aw_ready = grant_ring;
+  skr_skid #(
+      .WIDTH($bits(w_word_t))
+  ) u_base_w (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(i_base_w_valid),
+      .o_ready(o_base_w_ready),
+      .i_data ({i_base_w_data, i_base_w_strb, i_base_w_last}),
+      .o_valid(base_w_valid),
+      .i_ready(base_w_ready),
+      .o_data (base_w)
+  );
+
+  // RING WRITER SLICES
+  logic     ring_aw_valid;
+  logic     ring_aw_ready;
+  aw_word_t ring_aw;
+  logic     ring_w_valid;
+  logic     ring_w_ready;
+  w_word_t  ring_w;
+
+  skr_skid #(
+      .WIDTH($bits(aw_word_t))
+  ) u_ring_aw (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(i_ring_aw_valid),
+      .o_ready(o_ring_aw_ready),
+      .i_data ({i_ring_aw_addr, i_ring_aw_len}),
+      .o_valid(ring_aw_valid),
+      .i_ready(ring_aw_ready),
+      .o_data (ring_aw)
+  );
+
+  skr_skid #(
+      .WIDTH($bits(w_word_t))
+  ) u_ring_w (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(i_ring_w_valid),
+      .o_ready(o_ring_w_ready),
+      .i_data ({i_ring_w_data, i_ring_w_strb, i_ring_w_last}),
+      .o_valid(ring_w_valid),
+      .i_ready(ring_w_ready),
+      .o_data (ring_w)
+  );
+
+  // ARBITER
+  logic base_b_valid;
+  logic base_b_error;
+  logic ring_b_valid;
+  logic ring_b_error;
+
+  skr_axi_wr_core #(
+      .MAX_BURSTS(MAX_BURSTS)
+  ) u_core (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_base_aw_valid(base_aw_valid),
+      .o_base_aw_ready(base_aw_ready),
+      .i_base_aw_addr (base_aw.addr),
+      .i_base_aw_len  (base_aw.len),
+      .i_base_w_valid (base_w_valid),
+      .o_base_w_ready (base_w_ready),
+      .i_base_w_data  (base_w.data),
+      .i_base_w_strb  (base_w.strb),
+      .i_base_w_last  (base_w.last),
+      .o_base_b_valid (base_b_valid),
+      .o_base_b_error (base_b_error),
+      .i_ring_aw_valid(ring_aw_valid),
+      .o_ring_aw_ready(ring_aw_ready),
+      .i_ring_aw_addr (ring_aw.addr),
+      .i_ring_aw_len  (ring_aw.len),
+      .i_ring_w_valid (ring_w_valid),
+      .o_ring_w_ready (ring_w_ready),
+      .i_ring_w_data  (ring_w.data),
+      .i_ring_w_strb  (ring_w.strb),
+      .i_ring_w_last  (ring_w.last),
+      .o_ring_b_valid (ring_b_valid),
+      .o_ring_b_error (ring_b_error),
+      .o_axi_awvalid  (o_axi_awvalid),
+      .i_axi_awready  (i_axi_awready),
+      .o_axi_awaddr   (o_axi_awaddr),
+      .o_axi_awlen    (o_axi_awlen),
+      .o_axi_wvalid   (o_axi_wvalid),
+      .i_axi_wready   (i_axi_wready),
+      .o_axi_wdata    (o_axi_wdata),
+      .o_axi_wstrb    (o_axi_wstrb),
+      .o_axi_wlast    (o_axi_wlast),
+      .i_axi_bvalid   (i_axi_bvalid),
+      .o_axi_bready   (o_axi_bready),
+      .i_axi_bid      (i_axi_bid),
+      .i_axi_bresp    (i_axi_bresp)
+  );
+
+  // RESPONSES
+  logic base_b_valid_r;
+  logic ring_b_valid_r;
+  logic base_b_error_r;
+  logic ring_b_error_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      awvalid_r    <= 1'b0;
-      last_owner_r <= OWNER_RING;
+      base_b_valid_r <= 1'b0;
+      ring_b_valid_r <= 1'b0;
     end else begin
-      if (grant) begin
-        awvalid_r    <= 1'b1;
-        last_owner_r <= grant_ring;
-      end else if (i_axi_awready) begin
-        awvalid_r <= 1'b0;
-      end
+      base_b_valid_r <= base_b_valid;
+      ring_b_valid_r <= ring_b_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (grant) begin
-      awaddr_r <= grant_ring ? i_ring_aw_addr : i_base_aw_addr;
-      awlen_r  <= grant_ring ? i_ring_aw_len : i_base_aw_len;
-    end
+    base_b_error_r <= base_b_error;
+    ring_b_error_r <= ring_b_error;
   end
 
-  assign o_axi_awvalid = awvalid_r;
-  assign o_axi_awaddr  = awaddr_r;
-  assign o_axi_awlen   = awlen_r;
-
-  // BURST ORDER
-  logic w_order_empty;
-  logic w_owner;
-  logic w_done;
-  logic b_order_empty;
-  logic b_owner;
-  logic b_done;
-
-  // Occupancy counts are not needed here.
-  /* verilator lint_off PINCONNECTEMPTY */
-  skr_fifo #(
-      .DEPTH(W_ORDER_DEPTH),
-      .WIDTH(1)
-  ) u_w_order (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(1'b0),
-      .i_push (grant),
-      .i_data (grant_ring),
-      .o_full (w_order_full),
-      .i_pop  (w_done),
-      .o_data (w_owner),
-      .o_empty(w_order_empty),
-      .o_count()
-  );
-
-  skr_fifo #(
-      .DEPTH(MAX_BURSTS),
-      .WIDTH(1)
-  ) u_b_order (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(1'b0),
-      .i_push (grant),
-      .i_data (grant_ring),
-      .o_full (b_order_full),
-      .i_pop  (b_done),
-      .o_data (b_owner),
-      .o_empty(b_order_empty),
-      .o_count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // WRITE DATA
-  // Beats pass straight through, so a writer that holds its data sends at full rate.
-  always_comb begin
-    o_axi_wvalid = 1'b0;
-    o_axi_wdata  = i_base_w_data;
-    o_axi_wstrb  = i_base_w_strb;
-    o_axi_wlast  = i_base_w_last;
-    if (!w_order_empty) begin
-      if (w_owner == OWNER_RING) begin
-        o_axi_wvalid = i_ring_w_valid;
-        o_axi_wdata  = i_ring_w_data;
-        o_axi_wstrb  = i_ring_w_strb;
-        o_axi_wlast  = i_ring_w_last;
-      end else begin
-        o_axi_wvalid = i_base_w_valid;
-      end
-    end
-  end
-
-  assign o_base_w_ready = !w_order_empty && (w_owner == OWNER_BASE) && i_axi_wready;
-  assign o_ring_w_ready = !w_order_empty && (w_owner == OWNER_RING) && i_axi_wready;
-  assign w_done = o_axi_wvalid && i_axi_wready && o_axi_wlast;
-
-  // WRITE RESPONSES
-  logic b_error;
-
-  // Responses are taken in every clock out of reset.
-  assign o_axi_bready = i_rst_n;
-  assign b_done = i_axi_bvalid && i_rst_n;
-  assign b_error = (i_axi_bresp == AXI_RESP_SLVERR) || (i_axi_bresp == AXI_RESP_DECERR) ||
-      (i_axi_bid != AXI_WRITE_ID);
-
-  assign o_base_b_valid = b_done && (b_owner == OWNER_BASE);
-  assign o_ring_b_valid = b_done && (b_owner == OWNER_RING);
-  assign o_base_b_error = b_error;
-  assign o_ring_b_error = b_error;
+  assign o_base_b_valid = base_b_valid_r;
+  assign o_base_b_error = base_b_error_r;
+  assign o_ring_b_valid = ring_b_valid_r;
+  assign o_ring_b_error = ring_b_error_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic aw_wait;
-  logic w_wait;
-  logic ring_aw_wait;
-  logic [AXI_ADDR_W+AXI_LEN_W:0] aw_word;
-  logic [AXI_DATA_W+AXI_STRB_W+1:0] w_word;
-  logic [AXI_ADDR_W+AXI_LEN_W:0] ring_aw_word;
+  a_one_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_base_b_valid && o_ring_b_valid))
+  else $error("skr_axi_wr_arb: one response passed to both writers");
 
-  assign aw_wait = awvalid_r && !i_axi_awready;
-  assign w_wait = o_axi_wvalid && !i_axi_wready;
-  assign ring_aw_wait = i_ring_aw_valid && !o_ring_aw_ready;
-  assign aw_word = {awvalid_r, awaddr_r, awlen_r};
-  assign w_word = {o_axi_wvalid, o_axi_wlast, o_axi_wstrb, o_axi_wdata};
-  assign ring_aw_word = {i_ring_aw_valid, i_ring_aw_addr, i_ring_aw_len};
-
-  a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_wait |=> $stable(aw_word))
-  else $error("skr_axi_wr_arb: AW changed before it was accepted");
-
-  a_w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_wait |=> $stable(w_word))
-  else $error("skr_axi_wr_arb: W changed before it was accepted");
-
-  a_w_after_aw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_wvalid |-> !w_order_empty)
-  else $error("skr_axi_wr_arb: W beat with no burst");
-
-  a_b_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> !b_order_empty)
-  else $error("skr_axi_wr_arb: write response with no burst");
-
-  a_writer_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_aw_wait |=> $stable(ring_aw_word))
-  else $error("skr_axi_wr_arb: ring writer AW changed before it was taken");
+  a_response_follows_bus :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_base_b_valid || o_ring_b_valid |-> $past(
+      i_axi_bvalid && o_axi_bready
+  ))
+  else $error("skr_axi_wr_arb: response with no handshake on B");
 `endif
 
 endmodule
