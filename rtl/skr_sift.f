@@ -10,6 +10,7 @@ fetch/skr_fetch_unpack.sv
 fetch/skr_fetch.sv
 fetch/skr_axi_wr_core.sv
 fetch/skr_axi_wr_arb.sv
+fetch/skr_ring_writer_core.sv
 fetch/skr_ring_writer.sv
 fetch/skr_base_writer.sv
 filter/skr_filter_pkg.sv

@@ -13,7 +13,7 @@ module skr_cover_ring (
 
 endmodule
 
-bind skr_ring_writer skr_cover_ring u_cover (
+bind skr_ring_writer_core skr_cover_ring u_cover (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_second_burst(aw_valid_r && i_aw_ready && aw_second_r),

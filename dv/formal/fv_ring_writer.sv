@@ -1,4 +1,4 @@
-// Proof environment of skr_ring_writer: slots and records, a small ring, a host, stops and a subordinate.
+// Proof environment of the ring writer core: slots, records, a ring, a host, stops and a subordinate.
 module fv_ring_writer
   import skr_pkg::*;
 #(
@@ -59,7 +59,7 @@ module fv_ring_writer
   logic   [AXI_STRB_W-1:0] w_strb;
   logic                    w_last;
 
-  skr_ring_writer #(
+  skr_ring_writer_core #(
       .DESC_EN   (DESC_EN),
       .MAX_BURSTS(MAX_BURSTS)
   ) u_writer (

@@ -62,7 +62,7 @@ bind skr_axi_wr_core skr_axi_wr_arb_props #(
     .o_pend_b       ()
 );
 
-bind skr_ring_writer skr_ring_writer_props #(
+bind skr_ring_writer_core skr_ring_writer_props #(
     .DESC_EN   (DESC_EN),
     .MAX_BURSTS(MAX_BURSTS)
 ) u_ring_writer_props (

@@ -162,33 +162,32 @@ module skr_merge
   );
 
   // PICK
-  // The pick takes the ring slot in its own clock. A full ring drops the record
-  // there, and the segment moves on all the same.
+  // The slot is asked for in the clock after the pick, from the heads' own register,
+  // and the grant comes back a clock later. A stop in the request clock refuses the
+  // slot, so the pick is counted only without one, and a full ring drops the record.
+  // The segment moves on in both cases.
   logic         active_r;
   logic         read_room;
-  logic         granted_r;
   logic         picks_done;
   logic         read_empty;
   stage_count_t picked_count_r;
 
   assign pick = active_r && tree_ok && tree_valid && !overflow && read_room && !i_stop;
   assign picks_done = tree_ok && (!tree_valid || overflow);
-  assign o_slot_req = pick;
+  assign o_slot_req = picked;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r  <= 1'b0;
-      granted_r <= 1'b0;
+      active_r <= 1'b0;
     end else begin
       if (i_merge_start) active_r <= 1'b1;
       else if (i_stop || (picks_done && read_empty)) active_r <= 1'b0;
-      granted_r <= pick && i_slot_grant;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_pass_start) picked_count_r <= '0;
-    else if (pick) picked_count_r <= picked_count_r + 1'b1;
+    else if (picked && !i_stop) picked_count_r <= picked_count_r + 1'b1;
   end
 
   assign o_merge_busy = active_r;
@@ -204,7 +203,7 @@ module skr_merge
       .i_start     (i_merge_start || i_stop_rewind),
       .i_stop      (i_stop),
       .i_stage_base(i_stage_base),
-      .i_push      (picked && granted_r),
+      .i_push      (i_slot_grant),
       .i_push_index(picked_index),
       .o_room      (read_room),
       .o_ar_valid  (o_ar_valid),

@@ -272,14 +272,16 @@ module skr_merge_read
   end
 
   // BEATS OUT
-  logic                 out_full;
-  logic                 out_empty;
-  logic                 out_pop;
-  logic [OUT_CNT_W-1:0] out_count;
-  logic [   USED_W-1:0] ready_r;  // whole records in the beat queue, not yet taken
+  logic                  out_full;
+  logic                  out_empty;
+  logic                  out_pop;
+  logic                  head_ready;
+  logic [ OUT_CNT_W-1:0] out_count;
+  logic [AXI_DATA_W-1:0] out_data;
+  logic [    USED_W-1:0] ready_r;  // whole records in the beat queue, not yet taken
 
   assign buf_rd_en = i_rst_n && (landed_r != '0) && (32'(out_count) + 32'(rd_pending_r) < OUT_DEPTH);
-  assign out_pop = o_beat_valid && i_beat_ready;
+  assign out_pop = !out_empty && head_ready;
 
   skr_fifo #(
       .DEPTH(OUT_DEPTH),
@@ -292,9 +294,25 @@ module skr_merge_read
       .i_data (buf_rd_data),
       .o_full (out_full),
       .i_pop  (out_pop),
-      .o_data (o_beat_data),
+      .o_data (out_data),
       .o_empty(out_empty),
       .o_count(out_count)
+  );
+
+  // The queue's read multiplexer is too slow for the port, so the head beats wait
+  // in a register slice.
+  skr_skid #(
+      .WIDTH(AXI_DATA_W)
+  ) u_head (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_start),
+      .i_valid(!out_empty),
+      .o_ready(head_ready),
+      .i_data (out_data),
+      .o_valid(o_beat_valid),
+      .i_ready(i_beat_ready),
+      .o_data (o_beat_data)
   );
 
   always_ff @(posedge i_clk) begin
@@ -303,11 +321,11 @@ module skr_merge_read
   end
 
   assign o_copy_valid = (ready_r != '0);
-  assign o_beat_valid = !out_empty;
 
   // STATE
   assign o_idle = !busy_r && (reads_r == '0);
-  assign o_empty = queue_empty && (used_r == '0) && !busy_r && out_empty && !rd_pending_r;
+  assign o_empty = queue_empty && (used_r == '0) && !busy_r && out_empty && !rd_pending_r &&
+      !o_beat_valid;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -378,7 +378,9 @@ module tb_skr_ring_writer #(
   // COPY BUFFER STAND-IN
   // Records of granted slots are offered after a random wait, and a taken record's
   // beats follow without a gap, as the copy buffer gives them.
+  // The grant answers the request of the clock before.
   record_t copy_recs[$];
+  record_t asked_rec;
   logic [AXI_DATA_W-1:0] beat_queue[$];
   int offer_wait = 0;
 
@@ -387,7 +389,8 @@ module tb_skr_ring_writer #(
       copy_recs.delete();
       offer_wait = 0;
     end else begin
-      if (slot_req && slot_grant) copy_recs.push_back(pick_rec);
+      if (slot_grant) copy_recs.push_back(asked_rec);
+      if (slot_req) asked_rec = pick_rec;
       if (rec_take) begin
         for (int b = 0; b < RING_BEATS; b++) beat_queue.push_back(copy_recs[0][AXI_DATA_W*b+:AXI_DATA_W]);
         void'(copy_recs.pop_front());

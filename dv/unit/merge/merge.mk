@@ -12,7 +12,7 @@ MERGE_FRAMES ?= 150
 MERGE_LIST := $(MERGE_UNIT_DIR)/tb_skr_merge.f
 MERGE_VERILATOR_DIR := $(MERGE_BUILD_DIR)/verilator
 MERGE_RTL := rtl/pkg/skr_pkg.sv rtl/fetch/skr_axi_wr_core.sv rtl/fetch/skr_axi_wr_arb.sv \
-  rtl/fetch/skr_ring_writer.sv \
+  rtl/fetch/skr_ring_writer_core.sv rtl/fetch/skr_ring_writer.sv \
   $(wildcard rtl/common/*.sv rtl/merge/*.sv rtl/merge/merge.f) \
   $(wildcard dv/formal/*_props.sv dv/formal/props_bind.sv dv/formal/props.f)
 MERGE_TB := $(MERGE_UNIT_DIR)/tb_skr_merge.sv $(MERGE_LIST)

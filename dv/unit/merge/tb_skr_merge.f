@@ -3,6 +3,7 @@
 -F ../../../rtl/common/common.f
 ../../../rtl/fetch/skr_axi_wr_core.sv
 ../../../rtl/fetch/skr_axi_wr_arb.sv
+../../../rtl/fetch/skr_ring_writer_core.sv
 ../../../rtl/fetch/skr_ring_writer.sv
 -F ../../../rtl/merge/merge.f
 -F ../../formal/props.f

@@ -28,7 +28,8 @@ module tb_skr_merge #(
     STOP_ABORT_PICK,
     STOP_STAGE_READ,
     STOP_STAGE_WRITE,
-    STOP_RING_WRITE
+    STOP_RING_WRITE,
+    STOP_ABORT_REQUEST
   } stop_e;
 
   // CLOCK AND RESET
@@ -314,6 +315,7 @@ module tb_skr_merge #(
   int seen_stop_staging;
   int seen_stop_merge;
   int seen_stop_pick;
+  int seen_stop_request;
   int seen_read_error;
   int seen_stage_write_error;
   int seen_ring_write_error;
@@ -638,8 +640,12 @@ module tb_skr_merge #(
   bit stage_aw_shown_r;
   bit ring_aw_shown_r;
 
+  int pick_index;
+  logic stop_r;
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      stop_r <= 1'b0;
       ar_shown_r <= 1'b0;
       stage_aw_shown_r <= 1'b0;
       ring_aw_shown_r <= 1'b0;
@@ -671,10 +677,13 @@ module tb_skr_merge #(
         fail($sformatf("write burst %h len %0d", awaddr, awlen));
       if (arvalid && arready && (araddr[3:0] != 0 || ((araddr & 40'hFFF) + 16 * (arlen + 1) > 4096)))
         fail($sformatf("read burst %h len %0d", araddr, arlen));
-      if (slot_req && stop) fail("slot asked for during the stop");
-      if (slot_req && slot_grant)
-        slot_indices.push_back(int'(skr_merge_pkg::key_index(
-                               u_merge.u_heads.head_pos_r[u_merge.pick_segment])));
+      // The request follows its pick by a clock and the grant by two.
+      if (slot_req && stop_r) fail("slot asked for after the stop");
+      if (u_merge.pick)
+        pick_index = int'(skr_merge_pkg::key_index(
+            u_merge.u_heads.head_pos_r[u_merge.pick_segment]));
+      if (slot_grant) slot_indices.push_back(pick_index);
+      stop_r <= stop;
       ar_shown_r <= arvalid && !arready;
       stage_aw_shown_r <= stage_aw_valid && !stage_aw_ready;
       ring_aw_shown_r <= ring_aw_valid && !ring_aw_ready;
@@ -732,6 +741,7 @@ module tb_skr_merge #(
   // stop can hold the pick back.
   longint abort_clock;
   bit abort_at_pick;
+  bit abort_at_request;  // in the clock after a pick, when its slot is asked for
   int picks_before_abort;
   int picks_seen;
 
@@ -745,6 +755,10 @@ module tb_skr_merge #(
           abort = 1'b1;
           abort_at_pick = 1'b0;
         end
+      end
+      if (abort_at_request && slot_req && picks_seen == picks_before_abort) begin
+        abort = 1'b1;
+        abort_at_request = 1'b0;
       end
     end
   end
@@ -929,6 +943,7 @@ module tb_skr_merge #(
     err_bad_id = chance(15);
     abort_clock = -1;
     abort_at_pick = 1'b0;
+    abort_at_request = 1'b0;
     stopping = 1'b0;
     cnt_jobs = 0;
     cnt_records = 0;
@@ -1004,6 +1019,11 @@ module tb_skr_merge #(
         abort_clock = now + random_range(2, 12 * records + 20);
       if (last_pass_stop && plan.stop == STOP_ABORT_PICK) begin
         abort_at_pick = 1'b1;
+        picks_seen = 0;
+        picks_before_abort = random_range(0, records / 2);
+      end
+      if (last_pass_stop && plan.stop == STOP_ABORT_REQUEST) begin
+        abort_at_request = 1'b1;
         picks_seen = 0;
         picks_before_abort = random_range(0, records / 2);
       end
@@ -1097,6 +1117,7 @@ module tb_skr_merge #(
     if (frame_stopped && plan.stop == STOP_NONE) fail("a frame stopped with no stop planned");
     if (frame_stopped) begin
       if (plan.stop == STOP_ABORT_PICK && abort_at_pick == 1'b0) seen_stop_pick++;
+      if (plan.stop == STOP_ABORT_REQUEST && abort_at_request == 1'b0) seen_stop_request++;
       if (plan.stop == STOP_STAGE_READ) seen_read_error++;
       if (plan.stop == STOP_STAGE_WRITE) seen_stage_write_error++;
       if (plan.stop == STOP_RING_WRITE) seen_ring_write_error++;
@@ -1167,6 +1188,7 @@ module tb_skr_merge #(
     host = HOST_FAST;
     abort_clock = -1;
     abort_at_pick = 1'b0;
+    abort_at_request = 1'b0;
     idle_inputs();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1308,16 +1330,35 @@ module tb_skr_merge #(
       };
       run_frame(plan);
       for (int f = 0; f < frames_wanted; f++) run_frame(random_plan(f));
+      for (int f = 0; f < 4; f++) begin
+        plan = '{
+            name: $sformatf("abort at a slot request %0d", f),
+            passes: 1,
+            stripes: 9,
+            records: 80,
+            stage_size: 200,
+            ring_size: (f < 2) ? 50 : 12,
+            new_ring: 1,
+            host: HOST_SLOW,
+            stop: STOP_ABORT_REQUEST,
+            stop_pass: 0,
+            traffic: f % 2,
+            share_first_row: 1,
+            gap_max: 1
+        };
+        run_frame(plan);
+      end
 
       $display(
           "tb_skr_merge: overflowed passes %0d, passes with ring-full drops %0d, split reads seen %0d",
           seen_overflow, seen_ring_full, seen_split);
-      $display("tb_skr_merge: stops %0d staging, %0d merge, %0d at a pick, %0d with late records",
-               seen_stop_staging, seen_stop_merge, seen_stop_pick, seen_late_records);
+      $display(
+          "tb_skr_merge: stops %0d staging, %0d merge, %0d at a pick, %0d at a request, %0d late",
+          seen_stop_staging, seen_stop_merge, seen_stop_pick, seen_stop_request, seen_late_records);
       $display("tb_skr_merge: errors %0d staging read, %0d staging write, %0d ring write",
                seen_read_error, seen_stage_write_error, seen_ring_write_error);
       if (seen_overflow == 0 || seen_ring_full == 0 || seen_stop_staging == 0 || seen_stop_merge == 0 ||
-          seen_stop_pick == 0 || seen_late_records == 0 || seen_read_error == 0 ||
+          seen_stop_pick == 0 || seen_stop_request == 0 || seen_late_records == 0 || seen_read_error == 0 ||
           seen_stage_write_error == 0 || seen_ring_write_error == 0 || (DESC_EN && seen_split == 0)) begin
         $error("tb_skr_merge: a scenario was never reached");
         failed++;
