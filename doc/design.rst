@@ -19,13 +19,15 @@ Units and folders
    * - ``rtl/pkg``
      - ``skr_pkg``
    * - ``rtl/common``
-     - ``skr_fifo``, ``skr_ram_sp``, ``skr_ram_1r1w``
+     - ``skr_fifo``, ``skr_skid`` (two-entry register slice), ``skr_ram_sp``,
+       ``skr_ram_1r1w``
    * - ``rtl/macros``
      - simulation models of the ASAP7 fakeram and fakeregfile macros used
        by the RAM wrappers (never synthesized)
    * - ``rtl/fetch``
-     - ``skr_fetch`` (stripe reads), ``skr_ring_writer``, ``skr_base_writer``,
-       ``skr_axi_wr_arb``
+     - ``skr_fetch`` (stripe reads), ``skr_ring_writer`` (around
+       ``skr_ring_writer_core``), ``skr_base_writer``, ``skr_axi_wr_arb``
+       (around ``skr_axi_wr_core``)
    * - ``rtl/filter``
      - ``skr_filter_bank`` and its submodules
    * - ``rtl/detect``
@@ -137,22 +139,28 @@ in neighbouring lanes and levels, but capture takes six.
 Records and the ring writer
 ---------------------------
 
-The ring writer owns the ring's issued and visible indices, and the merge
-asks it for a slot in the clock of each pick (``i_slot_req``). It grants the
-slot (``o_slot_grant``) when the issued index plus one, modulo the size,
-differs from the live ``i_rd_index`` and no stop is raised, and the issued
-index then advances. A pick that finds the ring full gives an
-``o_drop_full`` pulse one clock later.
+The ring writer owns the ring's issued and visible indices. The merge asks
+it for a slot from a register in the clock after each pick
+(``i_slot_req``). The writer decides in that clock: the slot is taken when
+the issued index plus one, modulo the size, differs from the live
+``i_rd_index`` and no stop is raised, and the issued index then advances.
+The answer leaves from a register one clock later, as an ``o_slot_grant``
+pulse for a taken slot or an ``o_drop_full`` pulse for a full ring. A
+request refused for a stop gives neither pulse, and the merge then counts
+the record as never picked.
 
 Records of granted slots come later, in slot order, from the merge's copy
-buffer. ``i_rec_valid`` says that a whole record waits in the beat queue,
-``o_rec_take`` takes it, and its beats follow on ``i_beat_valid``,
+buffer. ``i_rec_valid`` says that a whole record waits in the beat queue.
+The writer reports each take on ``o_rec_take`` one clock after it takes
+the record, which is safe because the next take comes at least three
+clocks later. The beats follow on ``i_beat_valid``,
 ``o_beat_ready`` and ``i_beat_data``. The writer keeps the address of the
 oldest slot not yet written ready in a register, so a taken record has its
 first burst on AW in the next clock. A stop therefore never finds a taken
-record without its first burst, and records stay atomic. The beats pass
-straight on to W, so the next record's address can go out while the last
-one's beats still flow.
+record without its first burst, and records stay atomic. Beats enter a
+register slice on their way to W once the arbiter has taken their burst's
+address, so the next record's address can go out while the last one's
+beats still flow.
 
 The other ring rules are unchanged. The visible index advances when the last
 response of the next record arrives and every response of that record was
@@ -167,7 +175,17 @@ records.
 ``skr_axi_wr_arb`` merges the bursts of the base writer and of a record
 writer onto AW and W with one AWID. It keeps the owner of every issued
 burst in a FIFO and routes each B response to it, so B responses return in
-issue order. A burst's W beats follow its AW.
+issue order. A burst's W beats follow its AW. Every writer port is
+registered: AW and W of each writer enter a ``skr_skid`` slice, whose ready
+comes from a flop, and the B response reaches its writer one clock after
+the handshake on the bus. The slices add a clock of latency on AW and W
+and none of throughput.
+
+Every unit port of the record writers and of the arbiter therefore comes
+from a flop, or from flops through a gate or two, and no path runs from an
+input port to an output port. The cores (``skr_ring_writer_core``,
+``skr_axi_wr_core``) hold the logic of the rules and are what the formal
+proofs check.
 
 Record merge
 ------------
@@ -204,7 +222,8 @@ halves.
        first stored row of the stripe
    * - ``o_slot_req``, ``i_slot_grant``
      - out, in
-     - ring slot asked for at each pick
+     - ring slot asked for in the clock after each pick, and its grant one
+       clock later
    * - ``o_copy_valid``, ``i_copy_take``, ``o_beat_*``
      - out
      - records of granted slots to the ring writer
@@ -273,12 +292,14 @@ clocks from one pick to the next.
    * - clock
      - step
    * - 0
-     - pick, ring slot asked for, tree tokens cleared
+     - pick, tree tokens cleared
    * - 1
-     - the segment's head and last position are read from the table
+     - ring slot asked for, and the segment's head and last position are
+       read from the table
    * - 2
-     - the head moves to the next lane, or to lane 0 of the next word, and
-       the key store reads the word that holds it
+     - the ring writer's answer arrives and a granted record's staging index
+       is queued, the head moves to the next lane, or to lane 0 of the next
+       word, and the key store reads the word that holds it
    * - 3
      - the row is taken from its lane, and it and the valid bit are written
        back
@@ -307,7 +328,9 @@ All reads use one ARID, so bursts return in order, and records take their
 slots in that order. Beats therefore land in the copy buffer (72 beats of
 128 bits behind ``skr_ram_1r1w``) at consecutive addresses, and leave it
 in the same order as soon as they land and the beat queue has room. The
-beat queue holds 20 beats in flops, one record on W and the next. A slot is
+beat queue holds 20 beats in flops, one record on W and the next, and its
+head leaves through a two-beat register slice, because the queue's read
+multiplexer is too slow to drive the port. A slot is
 freed with its last beat, and the record is offered to the ring writer once
 all its beats are in the queue. A record whose read returned an error is
 never offered, because the error raises the stop first.

@@ -687,15 +687,15 @@ at ``RING_BASE`` + 144 i. A record is written as one burst, or as two where
 it crosses a 4 KB boundary. The engine owns the issued index and the visible
 write index ``RING_WR``. The host owns ``RING_RD``.
 
-- The merge takes a ring slot for a record in the clock it picks the
+- The merge takes a ring slot for a record in the clock after it picks the
   record, before the record is read from staging. A slot is taken when
   (issued + 1) mod ``RING_SIZE`` differs from ``RING_RD``, and the issued
   index then advances, so the ring holds at most ``RING_SIZE`` - 1 records.
   Otherwise the record is dropped, counted in ``CNT_DROP_RING_FULL`` and
   never read from staging. The engine never waits for the host.
-- ``RING_WR`` advances by one, modulo the size, in the clock in which the
-  last write response of the next record is taken on B, when every response
-  of that record was OKAY.
+- ``RING_WR`` advances by one, modulo the size, in the clock after the one
+  in which the last write response of the next record is taken on B, when
+  every response of that record was OKAY.
 - A host write of ``RING_RD`` must name a record that the host holds: going
   forward from ``RING_RD``, the new value must not pass ``RING_WR``. Both
   are taken as they stand before the clock of the write, so a record made
@@ -829,6 +829,9 @@ Requests that meet
    * - abort reaching the merge in the clock it picks a record
      - the stop wins, the record is not read from staging and is counted
        once in ``CNT_DROP_ERROR``
+   * - abort in the clock after a pick, when the merge takes the ring slot
+     - the slot is not taken, the record is not read from staging and is
+       counted once in ``CNT_DROP_ERROR``
    * - SLVERR or DECERR on a staging read
      - the stop path, with ``AXI_READ`` set; the record being read is not
        written to the ring and is counted in ``CNT_DROP_ERROR``

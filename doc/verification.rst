@@ -311,9 +311,9 @@ are not in the build yet.
      - a W1C of ``DONE`` in the clock it is set (the bit stays set), and a
        read-index write that frees a slot of a full ring in the clock of
        the staging read that the refused record had in a larger ring. The
-       merge takes the ring slot when it picks the record, which cannot be
-       timed from the ports, so the second test only shows that the
-       decision is not taken at or after the staging read
+       merge takes the ring slot in the clock after it picks the record,
+       which cannot be timed from the ports, so the second test only shows
+       that the decision is not taken at or after the staging read
    * - ``ring_rd_visible``
      - read-index writes in the clock ``RING_WR`` advances: one that frees
        the record made visible in that clock is ignored and flagged, and
@@ -528,7 +528,12 @@ as soon as the previous one has left.
        order and unchanged unless a flush drops it
      - PDR, unbounded, with flops at depths 3 and 4 and the RAM store at
        depths 4 and 5, two free data bits
-   * - ``skr_axi_wr_arb``
+   * - ``skr_skid``
+     - valid, ready and data equal to those of a two-entry queue, so every
+       beat comes out once, in order and unchanged, and the ready falls only
+       while both entries are full
+     - PDR, unbounded, two free data bits
+   * - ``skr_axi_wr_core`` (the arbiter inside its port slices)
      - AW in grant order and sent once, W beats of a burst only from its
        owner, after its grant, unmixed and as many as its length, each B to
        the owner of the oldest burst without one, the error flags, no writer
@@ -536,7 +541,7 @@ as soon as the previous one has left.
        a burst limit is reached
      - k-induction, depth 3, with 4 bursts awaiting a response and bursts
        of 1 to 16 beats
-   * - ``skr_ring_writer``
+   * - ``skr_ring_writer_core`` (the ring writer inside its port registers)
      - the slot rule and the ring-full drop, at most size - 1 records held,
        a visible index that never passes the issued one and moves only when
        the next record's responses were all OKAY and no earlier record
