@@ -176,10 +176,12 @@ records.
 writer onto AW and W with one AWID. It keeps the owner of every issued
 burst in a FIFO and routes each B response to it, so B responses return in
 issue order. A burst's W beats follow its AW. Every writer port is
-registered: AW and W of each writer enter a ``skr_skid`` slice, whose ready
-comes from a flop, and the B response reaches its writer one clock after
-the handshake on the bus. The slices add a clock of latency on AW and W
-and none of throughput.
+registered. The AW of each writer enters a ``skr_skid`` slice, whose ready
+comes from a flop. W beats pass the arbiter on to one slice in front of the
+bus, so a writer's W ready comes from the burst order and that slice's
+ready, and ``o_axi_w*`` leave from its registers. The B response reaches
+its writer one clock after the handshake on the bus. The slices add a
+clock of latency on AW and W and none of throughput.
 
 Every unit port of the record writers and of the arbiter therefore comes
 from a flop, or from flops through a gate or two, and no path runs from an

@@ -46,7 +46,7 @@ module skr_axi_wr_arb
     input  logic  [           1:0] i_axi_bresp
 );
 
-  // Fields in the order of the slices' input concatenations.
+  // AW fields in the order of the slices' input concatenations.
   typedef struct packed {
     addr_t                addr;
     logic [AXI_LEN_W-1:0] len;
@@ -58,13 +58,13 @@ module skr_axi_wr_arb
     logic                  last;
   } w_word_t;
 
-  // BASE WRITER SLICES
+  // ADDRESS SLICES
   logic     base_aw_valid;
   logic     base_aw_ready;
   aw_word_t base_aw;
-  logic     base_w_valid;
-  logic     base_w_ready;
-  w_word_t  base_w;
+  logic     ring_aw_valid;
+  logic     ring_aw_ready;
+  aw_word_t ring_aw;
 
   skr_skid #(
       .WIDTH($bits(aw_word_t))
@@ -81,28 +81,6 @@ module skr_axi_wr_arb
   );
 
   skr_skid #(
-      .WIDTH($bits(w_word_t))
-  ) u_base_w (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(1'b0),
-      .i_valid(i_base_w_valid),
-      .o_ready(o_base_w_ready),
-      .i_data ({i_base_w_data, i_base_w_strb, i_base_w_last}),
-      .o_valid(base_w_valid),
-      .i_ready(base_w_ready),
-      .o_data (base_w)
-  );
-
-  // RING WRITER SLICES
-  logic     ring_aw_valid;
-  logic     ring_aw_ready;
-  aw_word_t ring_aw;
-  logic     ring_w_valid;
-  logic     ring_w_ready;
-  w_word_t  ring_w;
-
-  skr_skid #(
       .WIDTH($bits(aw_word_t))
   ) u_ring_aw (
       .i_clk  (i_clk),
@@ -116,25 +94,16 @@ module skr_axi_wr_arb
       .o_data (ring_aw)
   );
 
-  skr_skid #(
-      .WIDTH($bits(w_word_t))
-  ) u_ring_w (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(1'b0),
-      .i_valid(i_ring_w_valid),
-      .o_ready(o_ring_w_ready),
-      .i_data ({i_ring_w_data, i_ring_w_strb, i_ring_w_last}),
-      .o_valid(ring_w_valid),
-      .i_ready(ring_w_ready),
-      .o_data (ring_w)
-  );
-
   // ARBITER
-  logic base_b_valid;
-  logic base_b_error;
-  logic ring_b_valid;
-  logic ring_b_error;
+  // Beats of both writers pass the core on to one W slice, so the writers' W
+  // ready comes from the core's burst order and the slice's own ready, all flops.
+  logic    w_valid;
+  logic    w_ready;
+  w_word_t w_word;
+  logic    base_b_valid;
+  logic    base_b_error;
+  logic    ring_b_valid;
+  logic    ring_b_error;
 
   skr_axi_wr_core #(
       .MAX_BURSTS(MAX_BURSTS)
@@ -145,38 +114,59 @@ module skr_axi_wr_arb
       .o_base_aw_ready(base_aw_ready),
       .i_base_aw_addr (base_aw.addr),
       .i_base_aw_len  (base_aw.len),
-      .i_base_w_valid (base_w_valid),
-      .o_base_w_ready (base_w_ready),
-      .i_base_w_data  (base_w.data),
-      .i_base_w_strb  (base_w.strb),
-      .i_base_w_last  (base_w.last),
+      .i_base_w_valid (i_base_w_valid),
+      .o_base_w_ready (o_base_w_ready),
+      .i_base_w_data  (i_base_w_data),
+      .i_base_w_strb  (i_base_w_strb),
+      .i_base_w_last  (i_base_w_last),
       .o_base_b_valid (base_b_valid),
       .o_base_b_error (base_b_error),
       .i_ring_aw_valid(ring_aw_valid),
       .o_ring_aw_ready(ring_aw_ready),
       .i_ring_aw_addr (ring_aw.addr),
       .i_ring_aw_len  (ring_aw.len),
-      .i_ring_w_valid (ring_w_valid),
-      .o_ring_w_ready (ring_w_ready),
-      .i_ring_w_data  (ring_w.data),
-      .i_ring_w_strb  (ring_w.strb),
-      .i_ring_w_last  (ring_w.last),
+      .i_ring_w_valid (i_ring_w_valid),
+      .o_ring_w_ready (o_ring_w_ready),
+      .i_ring_w_data  (i_ring_w_data),
+      .i_ring_w_strb  (i_ring_w_strb),
+      .i_ring_w_last  (i_ring_w_last),
       .o_ring_b_valid (ring_b_valid),
       .o_ring_b_error (ring_b_error),
       .o_axi_awvalid  (o_axi_awvalid),
       .i_axi_awready  (i_axi_awready),
       .o_axi_awaddr   (o_axi_awaddr),
       .o_axi_awlen    (o_axi_awlen),
-      .o_axi_wvalid   (o_axi_wvalid),
-      .i_axi_wready   (i_axi_wready),
-      .o_axi_wdata    (o_axi_wdata),
-      .o_axi_wstrb    (o_axi_wstrb),
-      .o_axi_wlast    (o_axi_wlast),
+      .o_axi_wvalid   (w_valid),
+      .i_axi_wready   (w_ready),
+      .o_axi_wdata    (w_word.data),
+      .o_axi_wstrb    (w_word.strb),
+      .o_axi_wlast    (w_word.last),
       .i_axi_bvalid   (i_axi_bvalid),
       .o_axi_bready   (o_axi_bready),
       .i_axi_bid      (i_axi_bid),
       .i_axi_bresp    (i_axi_bresp)
   );
+
+  // W SLICE
+  w_word_t axi_w;
+
+  skr_skid #(
+      .WIDTH($bits(w_word_t))
+  ) u_w (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(w_valid),
+      .o_ready(w_ready),
+      .i_data (w_word),
+      .o_valid(o_axi_wvalid),
+      .i_ready(i_axi_wready),
+      .o_data (axi_w)
+  );
+
+  assign o_axi_wdata = axi_w.data;
+  assign o_axi_wstrb = axi_w.strb;
+  assign o_axi_wlast = axi_w.last;
 
   // RESPONSES
   logic base_b_valid_r;
