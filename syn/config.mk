@@ -60,8 +60,13 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.55
 
 # TIMING REPAIR
+# The write arbiter's register slices hold a few hundred one-gate paths
+# between flops. At 10 ps one of them missed hold at BC by 5 ps after
+# routing, so its repair aims higher.
+SKR_HOLD_MARGIN_skr_axi_wr_arb := 25
+
 export SETUP_SLACK_MARGIN ?= 0
-export HOLD_SLACK_MARGIN ?= 10
+export HOLD_SLACK_MARGIN ?= $(or $(SKR_HOLD_MARGIN_$(DESIGN_NAME)),10)
 export TNS_END_PERCENT ?= 100
 
 # HOOKS
