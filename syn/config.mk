@@ -65,6 +65,9 @@ export PLACE_DENSITY ?= 0.55
 # routing, so its repair aims higher.
 SKR_HOLD_MARGIN_skr_axi_wr_arb := 25
 
+# The merge's min tree missed hold at BC by 0.02 ps at 10 ps.
+SKR_HOLD_MARGIN_skr_merge := 15
+
 export SETUP_SLACK_MARGIN ?= 0
 export HOLD_SLACK_MARGIN ?= $(or $(SKR_HOLD_MARGIN_$(DESIGN_NAME)),10)
 export TNS_END_PERCENT ?= 100

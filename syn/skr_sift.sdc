@@ -99,3 +99,7 @@ if {[llength $data_inputs] > 0} {
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports $data_inputs]
 }
 set_load 3.0 [all_outputs]
+
+# STATIC SETTINGS
+set_false_path -from [get_ports -quiet {i_stage_base[*]}] ;# captured at frame start, held through the frame
+set_false_path -from [get_ports -quiet {i_stage_size[*]}] ;# captured at frame start, held through the frame
