@@ -3,11 +3,14 @@ common/skr_ram_pkg.sv
 common/skr_ram_sp.sv
 common/skr_ram_1r1w.sv
 common/skr_fifo.sv
+common/skr_skid.sv
 fetch/skr_fetch_pkg.sv
 fetch/skr_fetch_issue.sv
 fetch/skr_fetch_unpack.sv
 fetch/skr_fetch.sv
+fetch/skr_axi_wr_core.sv
 fetch/skr_axi_wr_arb.sv
+fetch/skr_ring_writer_core.sv
 fetch/skr_ring_writer.sv
 fetch/skr_base_writer.sv
 filter/skr_filter_pkg.sv
