@@ -1,4 +1,4 @@
-// Two-port RAM with one read and one write port, flops or ASAP7 fakeregfile macros.
+// Two-port RAM with one read and one write port, flops or ASAP7 fakeregfile_32x46 macros.
 module skr_ram_1r1w
   import skr_ram_pkg::*;
 #(
@@ -75,48 +75,17 @@ module skr_ram_1r1w
         assign tile_wr_data = wr_data_pad[col*TILE_WIDTH+:TILE_WIDTH];
         assign rd_data_row[row][col*TILE_WIDTH+:TILE_WIDTH] = tile_rd_data;
 
-        case (SHAPE)
-          FAKEREGFILE_128X64: begin : g_128x64
-            fakeregfile_128x64 u_macro (
-                .rclk     (i_clk),
-                .ren_in   (tile_rd_en),
-                .raddr_in (rd_tile_addr),
-                .rdata_out(tile_rd_data),
-                .wclk     (i_clk),
-                .wen_in   (tile_wr_en),
-                .waddr_in (wr_tile_addr),
-                .wdata_in (tile_wr_data),
-                .wmask_in ('1)
-            );
-          end
-          FAKEREGFILE_64X64: begin : g_64x64
-            fakeregfile_64x64 u_macro (
-                .rclk     (i_clk),
-                .ren_in   (tile_rd_en),
-                .raddr_in (rd_tile_addr),
-                .rdata_out(tile_rd_data),
-                .wclk     (i_clk),
-                .wen_in   (tile_wr_en),
-                .waddr_in (wr_tile_addr),
-                .wdata_in (tile_wr_data),
-                .wmask_in ('1)
-            );
-          end
-          default:
-          begin : g_32x46
-            fakeregfile_32x46 u_macro (
-                .rclk     (i_clk),
-                .ren_in   (tile_rd_en),
-                .raddr_in (rd_tile_addr),
-                .rdata_out(tile_rd_data),
-                .wclk     (i_clk),
-                .wen_in   (tile_wr_en),
-                .waddr_in (wr_tile_addr),
-                .wdata_in (tile_wr_data),
-                .wmask_in ('1)
-            );
-          end
-        endcase
+        fakeregfile_32x46 u_macro (
+            .rclk     (i_clk),
+            .ren_in   (tile_rd_en),
+            .raddr_in (rd_tile_addr),
+            .rdata_out(tile_rd_data),
+            .wclk     (i_clk),
+            .wen_in   (tile_wr_en),
+            .waddr_in (wr_tile_addr),
+            .wdata_in (tile_wr_data),
+            .wmask_in ('1)
+        );
       end
     end
 

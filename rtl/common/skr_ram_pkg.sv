@@ -20,21 +20,20 @@ package skr_ram_pkg;
     FAKERAM_64X22,
     FAKERAM7_64X21,
     FAKERAM_64X20,
-    FAKEREGFILE_128X64,
-    FAKEREGFILE_64X64,
     FAKEREGFILE_32X46
   } shape_e;
 
-  localparam int unsigned NUM_SHAPES = 18;
+  localparam int unsigned NUM_SHAPES = 16;
 
   // Footprints count the LEF outline and the placement halo on each side, so a
   // tiling of many small macros pays for the space around each one.
   localparam longint unsigned HALO_NM = 2000;
   localparam longint unsigned AREA_MARGIN_PCT = 30;  // footprint allowed above the smallest, to save macros
 
+  // Two-port arrays use fakeregfile_32x46 alone. The router could not reach the
+  // pins of fakeregfile_128x64 and fakeregfile_64x64, whatever their halo.
   function automatic bit shape_is_1r1w(shape_e shape);
-    return (shape == FAKEREGFILE_128X64) || (shape == FAKEREGFILE_64X64) ||
-        (shape == FAKEREGFILE_32X46);
+    return shape == FAKEREGFILE_32X46;
   endfunction
 
   function automatic int unsigned shape_depth(shape_e shape);
@@ -54,8 +53,6 @@ package skr_ram_pkg;
       FAKERAM_64X22:      return 64;
       FAKERAM7_64X21:     return 64;
       FAKERAM_64X20:      return 64;
-      FAKEREGFILE_128X64: return 128;
-      FAKEREGFILE_64X64:  return 64;
       default:            return 32;
     endcase
   endfunction
@@ -77,8 +74,6 @@ package skr_ram_pkg;
       FAKERAM_64X22:      return 22;
       FAKERAM7_64X21:     return 21;
       FAKERAM_64X20:      return 20;
-      FAKEREGFILE_128X64: return 64;
-      FAKEREGFILE_64X64:  return 64;
       default:            return 46;
     endcase
   endfunction
@@ -101,8 +96,6 @@ package skr_ram_pkg;
       FAKERAM_64X22:      return 5890;
       FAKERAM7_64X21:     return 5510;
       FAKERAM_64X20:      return 5320;
-      FAKEREGFILE_128X64: return 8360;
-      FAKEREGFILE_64X64:  return 8360;
       default:            return 6080;
     endcase
   endfunction
@@ -124,8 +117,6 @@ package skr_ram_pkg;
       FAKERAM_64X22:      return 11200;
       FAKERAM7_64X21:     return 11200;
       FAKERAM_64X20:      return 11200;
-      FAKEREGFILE_128X64: return 33600;
-      FAKEREGFILE_64X64:  return 28000;
       default:            return 16800;
     endcase
   endfunction

@@ -58,14 +58,14 @@ module tb_skr_common;
     check_shape("window bank", 760, 192, 1'b0, skr_ram_pkg::FAKERAM7_256X256, 3);
     check_shape("window staging", 296, 96, 1'b0, skr_ram_pkg::FAKERAM_256X128, 2);
     check_shape("base line half", 156, 960, 1'b0, skr_ram_pkg::FAKERAM7_256X256, 4);
-    check_shape("DoG line", 256, 680, 1'b1, skr_ram_pkg::FAKEREGFILE_128X64, 22);
-    check_shape("candidate queue", 64, 2153, 1'b1, skr_ram_pkg::FAKEREGFILE_64X64, 34);
+    check_shape("DoG line", 256, 680, 1'b1, skr_ram_pkg::FAKEREGFILE_32X46, 120);
+    check_shape("candidate queue", 64, 2153, 1'b1, skr_ram_pkg::FAKEREGFILE_32X46, 94);
     check_shape("snapshots", 32, 2125, 1'b1, skr_ram_pkg::FAKEREGFILE_32X46, 47);
-    check_shape("refine results", 64, 216, 1'b1, skr_ram_pkg::FAKEREGFILE_64X64, 4);
-    check_shape("keypoint queue", 512, 227, 1'b1, skr_ram_pkg::FAKEREGFILE_128X64, 16);
+    check_shape("refine results", 64, 216, 1'b1, skr_ram_pkg::FAKEREGFILE_32X46, 10);
+    check_shape("keypoint queue", 512, 227, 1'b1, skr_ram_pkg::FAKEREGFILE_32X46, 80);
     check_shape("merge keys", 5462, 36, 1'b0, skr_ram_pkg::FAKERAM7_2048X39, 3);
     check_shape("merge keys one a word", 16384, 12, 1'b0, skr_ram_pkg::FAKERAM_512X8, 64);
-    check_shape("merge copy", 72, 128, 1'b1, skr_ram_pkg::FAKEREGFILE_128X64, 2);
+    check_shape("merge copy", 72, 128, 1'b1, skr_ram_pkg::FAKEREGFILE_32X46, 9);
     check_shape("merge copy one-port", 72, 128, 1'b0, skr_ram_pkg::FAKERAM7_128X64, 2);
   end
 
