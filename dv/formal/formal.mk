@@ -7,7 +7,7 @@ FORMAL_TIMEOUT ?= 600
 # Each .sby file here lists its tasks. A proof is named by file and task, and cover
 # tasks show that what the properties check is reachable.
 FORMAL_FILES := fifo wr_arb ring_writer freeze merge_pick
-FORMAL_TASKS.fifo := flop3 flop4 ram4 ram5 flop4_cover ram4_cover
+FORMAL_TASKS.fifo := flop3 flop4 ram4 ram5 halves4 halves5 flop4_cover ram4_cover halves4_cover
 FORMAL_TASKS.wr_arb := prove cover
 FORMAL_TASKS.ring_writer := desc1 desc0 desc1_cover
 FORMAL_TASKS.freeze := prove cover

@@ -19,7 +19,7 @@ module skr_ram_sp #(
   logic [WIDTH-1:0] rdata_r;
   logic [      2:0] word;
 
-  assign word = i_addr[2:0];
+  assign word = 3'(i_addr);
 
   always_ff @(posedge i_clk) begin
     if (i_en && i_we) mem[word] <= i_wdata;

@@ -1,4 +1,4 @@
-// First-word-fall-through FIFO, in flops or, past 4,096 bits, in a two-port RAM.
+// First-word-fall-through FIFO, in flops or, past 4,096 bits, in RAM.
 module skr_fifo #(
     parameter  int unsigned DEPTH   = 4,
     parameter  int unsigned WIDTH   = 8,
@@ -70,6 +70,12 @@ module skr_fifo #(
     // empty and the head queue has room for it.
     localparam int unsigned HEAD_DEPTH = 2;
 
+    // A large store is two one-port halves by pointer parity, with an even number of
+    // slots so that the parity alternates across the wrap.
+    localparam bit BANKED = (DEPTH >= 4) && ((DEPTH / 2) * WIDTH > skr_ram_pkg::FLOP_BITS);
+    localparam int unsigned SLOTS = BANKED ? DEPTH + DEPTH % 2 : DEPTH;
+    localparam logic [PTR_W-1:0] LAST_SLOT = PTR_W'(SLOTS - 1);
+
     logic [PTR_W-1:0] wr_ptr_r;
     logic [PTR_W-1:0] rd_ptr_r;
     logic [COUNT_W-1:0] ram_count_r;
@@ -106,26 +112,100 @@ module skr_fifo #(
         ram_count_r  <= '0;
         rd_pending_r <= 1'b0;
       end else begin
-        if (ram_wr_en) wr_ptr_r <= (wr_ptr_r == LAST_PTR) ? '0 : wr_ptr_r + 1'b1;
-        if (ram_rd_en) rd_ptr_r <= (rd_ptr_r == LAST_PTR) ? '0 : rd_ptr_r + 1'b1;
+        if (ram_wr_en) wr_ptr_r <= (wr_ptr_r == LAST_SLOT) ? '0 : wr_ptr_r + 1'b1;
+        if (ram_rd_en) rd_ptr_r <= (rd_ptr_r == LAST_SLOT) ? '0 : rd_ptr_r + 1'b1;
         ram_count_r  <= ram_count_nxt;
         rd_pending_r <= ram_rd_en;
       end
     end
 
-    skr_ram_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
-    ) u_ram (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_rd_en  (ram_rd_en),
-        .i_rd_addr(rd_ptr_r),
-        .o_rd_data(ram_rd_data),
-        .i_wr_en  (ram_wr_en),
-        .i_wr_addr(wr_ptr_r),
-        .i_wr_data(i_data)
-    );
+    if (BANKED) begin : g_halves
+
+      localparam int unsigned NUM_HALVES = 2;
+      localparam int unsigned HALF_DEPTH = SLOTS / 2;
+      localparam int unsigned HALF_ADDR_W = $clog2(HALF_DEPTH);
+
+      // A write into the half being read waits one clock in the side register. Reads
+      // and writes both step through the halves in turn, so the next clock leaves
+      // that half free and the side register is written back then.
+      logic             to_side;
+      logic             side_valid_r;
+      logic [PTR_W-1:0] side_ptr_r;
+      logic [WIDTH-1:0] side_data_r;
+      logic             rd_half_r;
+      logic [WIDTH-1:0] half_rd_data[NUM_HALVES];
+      logic [NUM_HALVES-1:0] half_side_wr;
+      logic [NUM_HALVES-1:0] half_push_wr;
+      logic [NUM_HALVES-1:0] half_rd;
+
+      assign to_side = ram_wr_en && ram_rd_en && (wr_ptr_r[0] == rd_ptr_r[0]);
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || i_flush) side_valid_r <= 1'b0;
+        else side_valid_r <= to_side;
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (to_side) begin
+          side_ptr_r  <= wr_ptr_r;
+          side_data_r <= i_data;
+        end
+        if (ram_rd_en) rd_half_r <= rd_ptr_r[0];
+      end
+
+      for (genvar half = 0; half < NUM_HALVES; half++) begin : g_half
+        logic [HALF_ADDR_W-1:0] half_addr;
+
+        assign half_side_wr[half] = side_valid_r && (side_ptr_r[0] == 1'(half));
+        assign half_push_wr[half] = ram_wr_en && !to_side && (wr_ptr_r[0] == 1'(half));
+        assign half_rd[half] = ram_rd_en && (rd_ptr_r[0] == 1'(half));
+
+        always_comb begin
+          half_addr = HALF_ADDR_W'(rd_ptr_r >> 1);
+          if (half_push_wr[half]) half_addr = HALF_ADDR_W'(wr_ptr_r >> 1);
+          if (half_side_wr[half]) half_addr = HALF_ADDR_W'(side_ptr_r >> 1);
+        end
+
+        skr_ram_sp #(
+            .DEPTH(HALF_DEPTH),
+            .WIDTH(WIDTH)
+        ) u_ram (
+            .i_clk  (i_clk),
+            .i_rst_n(i_rst_n),
+            .i_en   (half_side_wr[half] || half_push_wr[half] || half_rd[half]),
+            .i_we   (half_side_wr[half] || half_push_wr[half]),
+            .i_addr (half_addr),
+            .i_wdata(half_side_wr[half] ? side_data_r : i_data),
+            .o_rdata(half_rd_data[half])
+        );
+      end
+
+      assign ram_rd_data = half_rd_data[rd_half_r];
+
+`ifndef SYNTHESIS
+      a_side_half_free :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (half_side_wr & (half_push_wr | half_rd)) == '0)
+      else $error("skr_fifo: side register meets a busy half");
+`endif
+
+    end else begin : g_two_port
+
+      skr_ram_1r1w #(
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH)
+      ) u_ram (
+          .i_clk    (i_clk),
+          .i_rst_n  (i_rst_n),
+          .i_rd_en  (ram_rd_en),
+          .i_rd_addr(rd_ptr_r),
+          .o_rd_data(ram_rd_data),
+          .i_wr_en  (ram_wr_en),
+          .i_wr_addr(wr_ptr_r),
+          .i_wr_data(i_data)
+      );
+
+    end
 
     // HEAD QUEUE
     // Read data lands first and a bypassed push behind it, since the read is older.

@@ -23,12 +23,14 @@ module tb_skr_common;
     rst_n <= 1'b1;
     repeat (NUM_CYCLES) @(posedge clk);
     if (u_fifo_flops.full_cycles == 0 || u_fifo_ram.full_cycles == 0 ||
-        u_fifo_ram_pow2.full_cycles == 0)
+        u_fifo_ram_pow2.full_cycles == 0 || u_fifo_halves.full_cycles == 0 ||
+        u_fifo_halves_odd.full_cycles == 0 || u_fifo_two_port.full_cycles == 0)
       errors++;
     errors += shape_errors;
     // A flush must have met a FIFO holding entries, with a push or pop in the same clock.
     if (u_fifo_flops.busy_flushes == 0 || u_fifo_ram.busy_flushes == 0 ||
-        u_fifo_ram_pow2.busy_flushes == 0)
+        u_fifo_ram_pow2.busy_flushes == 0 || u_fifo_halves.busy_flushes == 0 ||
+        u_fifo_halves_odd.busy_flushes == 0 || u_fifo_two_port.busy_flushes == 0)
       errors++;
     if (errors == 0) $display("PASS tb_skr_common");
     else $fatal(1, "FAIL tb_skr_common: %0d errors", errors);
@@ -97,6 +99,35 @@ module tb_skr_common;
       .o_errors()
   );
 
+  // Halves of 2,304 bits would be flops, so this one stays in a two-port RAM.
+  tb_fifo_check #(
+      .DEPTH(33),
+      .WIDTH(144)
+  ) u_fifo_two_port (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_errors()
+  );
+
+  // Halves of 5,000 and 4,500 bits, each over the flop limit, so these are one-port halves.
+  tb_fifo_check #(
+      .DEPTH(100),
+      .WIDTH(100)
+  ) u_fifo_halves (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_errors()
+  );
+
+  tb_fifo_check #(
+      .DEPTH(101),
+      .WIDTH(90)
+  ) u_fifo_halves_odd (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_errors()
+  );
+
   // RAM CHECKS
   tb_ram_sp_check #(
       .DEPTH(100),
@@ -154,17 +185,22 @@ module tb_skr_common;
 
   always @(posedge clk) begin
     errors = u_fifo_flops.errors + u_fifo_ram.errors + u_fifo_ram_pow2.errors +
+        u_fifo_halves.errors + u_fifo_halves_odd.errors + u_fifo_two_port.errors +
         u_sp_flops.errors + u_sp_macro_deep.errors + u_sp_macro_wide.errors + u_sp_macro_rows.errors +
         u_1r1w_flops.errors + u_1r1w_macro.errors;
   end
 
   final begin
-    $display("fifo clocks full: %0d %0d %0d", u_fifo_flops.full_cycles, u_fifo_ram.full_cycles,
-             u_fifo_ram_pow2.full_cycles);
-    $display("fifo flushes with entries: %0d %0d %0d", u_fifo_flops.busy_flushes,
-             u_fifo_ram.busy_flushes, u_fifo_ram_pow2.busy_flushes);
-    $display("fifo pops: %0d %0d %0d, ram reads: %0d %0d %0d %0d %0d", u_fifo_flops.pops,
-             u_fifo_ram.pops, u_fifo_ram_pow2.pops, u_sp_flops.reads, u_sp_macro_deep.reads,
+    $display("fifo clocks full: %0d %0d %0d %0d %0d %0d", u_fifo_flops.full_cycles,
+             u_fifo_ram.full_cycles, u_fifo_ram_pow2.full_cycles, u_fifo_two_port.full_cycles,
+             u_fifo_halves.full_cycles, u_fifo_halves_odd.full_cycles);
+    $display("fifo flushes with entries: %0d %0d %0d %0d %0d %0d", u_fifo_flops.busy_flushes,
+             u_fifo_ram.busy_flushes, u_fifo_ram_pow2.busy_flushes, u_fifo_two_port.busy_flushes,
+             u_fifo_halves.busy_flushes, u_fifo_halves_odd.busy_flushes);
+    $display("fifo pops: %0d %0d %0d %0d %0d %0d, ram reads: %0d %0d %0d %0d %0d",
+             u_fifo_flops.pops, u_fifo_ram.pops, u_fifo_ram_pow2.pops, u_fifo_two_port.pops,
+             u_fifo_halves.pops, u_fifo_halves_odd.pops,
+             u_sp_flops.reads, u_sp_macro_deep.reads,
              u_sp_macro_wide.reads, u_1r1w_flops.reads, u_1r1w_macro.reads);
   end
 
