@@ -610,8 +610,8 @@ Both take ``i_clk`` and ``i_rst_n``. Read data appears in the clock after
 the read and holds until the next read, also across writes. A read and a
 write of one address in one clock are not allowed (an assertion checks it).
 Contents are not reset. An array of more than 4,096 bits maps to ASAP7
-macros (one-port fakeram for ``skr_ram_sp``, 1R1W fakeregfile for
-``skr_ram_1r1w``), tiled in depth and width. Smaller arrays are flops.
+macros (one-port fakeram for ``skr_ram_sp``, 1R1W ``fakeregfile_32x46``
+for ``skr_ram_1r1w``), tiled in depth and width. Smaller arrays are flops.
 
 Where a tiling has several rows of macros, the row of the last read is kept
 one-hot in a register that reset clears. The output is the OR of the rows
@@ -626,6 +626,14 @@ the one with the fewest macros wins, and the smaller footprint breaks a
 tie. The halo charges every macro for the space it keeps clear, which
 favours a few large macros over many small ones.
 
+The two-port wrapper offers only ``fakeregfile_32x46``. The router left
+hundreds of violations at the pins of ``fakeregfile_128x64`` and
+``fakeregfile_64x64`` in the detector, stripe fetcher, selector, keypoint
+queue and record merge, with full halos, lower utilization and macros in
+columns alike. With ``fakeregfile_32x46`` alone these units route clean.
+The six two-port arrays that moved to it take 1.3 times the macro area and
+four times the macros of their former tilings.
+
 The base line buffer of the filter bank is split into two one-port halves
 by column-pair parity. The word of a pair is read one clock before it is
 written back, while the next pair is read from the other half. A row with
@@ -634,7 +642,8 @@ that one write-back goes to a side register, which stands in for the RAM
 word until the pair is written back in a later row.
 
 These are the macros of the build with the descriptor and the budget, as
-``make synth`` reports them. Areas are the Liberty areas of the macros.
+the synthesis of each unit reports them. Areas are the Liberty areas of the
+macros.
 
 .. list-table::
    :header-rows: 1
@@ -654,15 +663,15 @@ These are the macros of the build with the descriptor and the budget, as
    * - detect
      - DoG line buffer
      - 256 x 680
-     - fakeregfile_128x64
-     - 22
-     - 6,054
+     - fakeregfile_32x46
+     - 120
+     - 9,890
    * - detect
      - candidate queue
      - 64 x 2,153
-     - fakeregfile_64x64
-     - 34
-     - 7,797
+     - fakeregfile_32x46
+     - 94
+     - 7,747
    * - refine
      - snapshots
      - 32 x 2,125
@@ -672,21 +681,21 @@ These are the macros of the build with the descriptor and the budget, as
    * - refine
      - results
      - 64 x 216
-     - fakeregfile_64x64
-     - 4
-     - 917
+     - fakeregfile_32x46
+     - 10
+     - 824
    * - select
      - keypoint store
      - 384 x 211
-     - fakeregfile_128x64
-     - 12
-     - 3,302
+     - fakeregfile_32x46
+     - 60
+     - 4,945
    * - seq
-     - keypoint queue
-     - 512 x 227
-     - fakeregfile_128x64
-     - 16
-     - 4,403
+     - keypoint queue, two halves
+     - 2 x 256 x 227
+     - fakeram7_256x256
+     - 2
+     - 5,504
    * - window
      - banks
      - 16 x 760 x 192
@@ -702,9 +711,9 @@ These are the macros of the build with the descriptor and the budget, as
    * - fetch
      - read buffer
      - 128 x 128
-     - fakeregfile_128x64
-     - 2
-     - 550
+     - fakeregfile_32x46
+     - 12
+     - 989
    * - fetch
      - base writer beats
      - 32 x 144
@@ -720,15 +729,15 @@ These are the macros of the build with the descriptor and the budget, as
    * - merge
      - copy buffer
      - 72 x 128
-     - fakeregfile_128x64
-     - 2
-     - 550
+     - fakeregfile_32x46
+     - 9
+     - 742
    * - all
      -
      -
      -
-     - 203
-     - 194,614
+     - 418
+     - 201,681
 
 The snapshot tiling has 47 columns, but the last one holds only bits of the
 box's corner sample, which no stencil reads, so synthesis removes it. The
@@ -772,3 +781,13 @@ under 1 kbit are left out.
 ``i_push``, ``i_data``, ``o_full``, ``i_pop``, ``o_data``, ``o_empty`` and
 ``o_count``. Pushing when full and popping when empty are assertion
 failures.
+
+A FIFO of up to 4,096 bits is held in flops. A larger one keeps its entries
+in RAM behind a two-entry head queue, which is refilled a clock ahead of the
+pops, so ``o_empty`` is high only when the FIFO holds nothing. Where each
+half of the store would exceed 4,096 bits, the store is two ``skr_ram_sp``
+halves by pointer parity, with an even number of slots so that reads and
+writes both alternate between the halves. A write into the half being read
+in that clock is held for one clock in a side register and written back in
+the next clock, when that half is free. Timing at the ports is the same as
+with a two-port store. The keypoint queue is the only FIFO built this way.
