@@ -128,12 +128,12 @@ module skr_fifo #(
       // A write into the half being read waits one clock in the side register. Reads
       // and writes both step through the halves in turn, so the next clock leaves
       // that half free and the side register is written back then.
-      logic             to_side;
-      logic             side_valid_r;
-      logic [PTR_W-1:0] side_ptr_r;
-      logic [WIDTH-1:0] side_data_r;
-      logic             rd_half_r;
-      logic [WIDTH-1:0] half_rd_data[NUM_HALVES];
+      logic                  to_side;
+      logic                  side_valid_r;
+      logic [     PTR_W-1:0] side_ptr_r;
+      logic [     WIDTH-1:0] side_data_r;
+      logic                  rd_half_r;
+      logic [     WIDTH-1:0] half_rd_data [NUM_HALVES];
       logic [NUM_HALVES-1:0] half_side_wr;
       logic [NUM_HALVES-1:0] half_push_wr;
       logic [NUM_HALVES-1:0] half_rd;

@@ -199,8 +199,7 @@ module tb_skr_common;
              u_fifo_halves.busy_flushes, u_fifo_halves_odd.busy_flushes);
     $display("fifo pops: %0d %0d %0d %0d %0d %0d, ram reads: %0d %0d %0d %0d %0d",
              u_fifo_flops.pops, u_fifo_ram.pops, u_fifo_ram_pow2.pops, u_fifo_two_port.pops,
-             u_fifo_halves.pops, u_fifo_halves_odd.pops,
-             u_sp_flops.reads, u_sp_macro_deep.reads,
+             u_fifo_halves.pops, u_fifo_halves_odd.pops, u_sp_flops.reads, u_sp_macro_deep.reads,
              u_sp_macro_wide.reads, u_1r1w_flops.reads, u_1r1w_macro.reads);
   end
 
