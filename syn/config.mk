@@ -45,8 +45,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-# The candidate queue's 56 macros take most of the detector's die, and at 45%
-# the wires to them could not cross the macros in global routing.
+# The DoG line buffer and candidate queue macros take most of the detector's
+# die, and at 45% the wires to them could not cross the macros in global routing.
 SKR_UTILIZATION_skr_detect := 30
 
 # The register file (5,202 ports) and the sequencer (1,432 ports) are small
