@@ -82,6 +82,15 @@ runs, added over the runs (seed 1 took 1,824 s and 1,511 s, and
 ``test-top`` alone on one job 1,264 s). On the eight cores of the checks
 that is about seven minutes more.
 
+For planning a regress, the list of 82 tests on seed 1 at two jobs, with
+the machine's load average near 30 on eight cores, took 2,083 s of
+simulator runs (25.4 s a test, 91 s at most) in 1,043 s of wall time
+(``test-top``), and 3,325 s of Verilator runs (40.5 s a test, 220 s at
+most) in 2,505 s of wall time with its three builds
+(``test-top-verilator``). A seed of both simulators is then about 5,400 s
+of runs, so six to ten seeds take 9 to 15 hours on one job and about 1.1
+to 1.9 hours on eight under such a load.
+
 The last regress ran seeds 1 to 4 (``make regress SEEDS=4``, 632 runs).
 
 .. list-table::
