@@ -80,6 +80,15 @@ module fv_kp_queue
   );
 
   // PROPERTIES
+  // The oldest keypoint held waits in the output register, then at the FIFO head, then
+  // in the push register.
+  row_count_t oldest_row;
+
+  assign oldest_row = u_queue.out_valid_r ?
+      u_queue.out_first_row_r + row_count_t'(u_queue.out_kp_r.y_det) : !u_queue.empty ?
+      u_queue.head_first_row + row_count_t'(u_queue.head_kp.y_det) :
+      u_queue.push_first_row_r + row_count_t'(u_queue.push_kp_r.y_det);
+
   skr_kp_queue_props #(
       .ROW_COUNT_W(ROW_COUNT_W),
       .DEPTH      (DEPTH),
@@ -96,9 +105,9 @@ module fv_kp_queue
       .i_y         (i_y),
       .i_first_row (i_first_row),
       .i_push      (u_queue.push),
-      .i_drop      (drop_tile_cap),
-      .i_count     (u_queue.count),
-      .i_head_row  (u_queue.head_first_row + row_count_t'(u_queue.head_kp.y_det)),
+      .i_drop      (u_queue.drop),
+      .i_count     (u_queue.count + COUNT_W'(u_queue.out_valid_r) + COUNT_W'(u_queue.push_r)),
+      .i_head_row  (oldest_row),
       .i_pick      (i_pick)
   );
 
@@ -163,7 +172,7 @@ module fv_kp_queue
 
   assign take = i_push_valid && push_ready;
   assign push_row = i_first_row + row_count_t'(i_y);
-  assign head_row = u_queue.head_first_row + row_count_t'(u_queue.head_kp.y_det);
+  assign head_row = oldest_row;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) last_valid_r <= 1'b0;
@@ -181,43 +190,67 @@ module fv_kp_queue
       assume (i_first_row[4:0] == '0);
       if (i_push_valid) begin
         assume (32'(i_y) < 64);
-        if (!u_queue.empty) assume (tile_gap(push_row, head_row) <= 3'd2);
+        if (reserve_valid) assume (tile_gap(push_row, head_row) <= 3'd2);
         if (last_valid_r) assume (32'(row_count_t'(push_row - last_row_r)) < REACH_ROWS);
         if (last_valid_r && (i_first_row != last_first_r))
           assume ((row_count_t'(i_first_row - last_row_r) != '0) &&
                   (32'(row_count_t'(i_first_row - last_row_r)) < REACH_ROWS));
-        if (last_valid_r && !u_queue.empty)
+        if (last_valid_r && reserve_valid)
           assume (row_count_t'(push_row - head_row) >= row_count_t'(last_row_r - head_row));
       end
     end
   end
 
-  // The bound proof closes by induction with these invariants over the queued entries:
-  // they are in counter-row order within three tile rows of the head, a stripe's rows
-  // lie past every row queued before it, and no tile holds more entries than its count.
+  // The bound proof closes by induction with these invariants over the held entries,
+  // from the output register through the FIFO to the push register: they are in
+  // counter-row order within three tile rows of the oldest, a stripe's rows lie past
+  // every row held before it, and no tile holds more entries than its count.
   localparam int unsigned KP_W = $bits(keypoint_t);
+  localparam int unsigned HELD = DEPTH + 2;
 
-  row_count_t [DEPTH-1:0]            entry_first;
-  dim_t       [DEPTH-1:0]            entry_x;
-  dim_t       [DEPTH-1:0]            entry_y;
-  row_count_t [DEPTH-1:0]            entry_rel;
-  logic       [DEPTH-1:0][DEPTH-1:0] same_tile;
-  int                                entries;
+  row_count_t [HELD-1:0]           entry_first;
+  dim_t       [HELD-1:0]           entry_x;
+  dim_t       [HELD-1:0]           entry_y;
+  row_count_t [HELD-1:0]           entry_rel;
+  logic       [HELD-1:0][HELD-1:0] same_tile;
+  int                              entries;
+  int                              fifo_entries;
 
   always_comb begin
-    entries = int'(u_queue.count);
-    for (int k = 0; k < DEPTH; k++) begin
-      keypoint_t entry_kp;
-      logic [ROW_COUNT_W+KP_W-1:0] entry;
-      entry = u_queue.u_fifo.g_flops.mem[(int'(u_queue.u_fifo.g_flops.rd_ptr_r)+k)%DEPTH];
-      entry_kp = entry[KP_W-1:0];
-      entry_first[k] = entry[ROW_COUNT_W+KP_W-1:KP_W];
-      entry_x[k] = entry_kp.x_det;
-      entry_y[k] = entry_kp.y_det;
-      entry_rel[k] = entry_first[k] + row_count_t'(entry_kp.y_det) - head_row;
+    keypoint_t entry_kp;
+    logic [ROW_COUNT_W+KP_W-1:0] entry;
+    fifo_entries = int'(u_queue.count);
+    entries = 0;
+    entry_first = '0;
+    entry_x = '0;
+    entry_y = '0;
+    if (u_queue.out_valid_r) begin
+      entry_first[0] = u_queue.out_first_row_r;
+      entry_x[0] = u_queue.out_kp_r.x_det;
+      entry_y[0] = u_queue.out_kp_r.y_det;
+      entries = 1;
     end
     for (int k = 0; k < DEPTH; k++) begin
-      for (int j = 0; j < DEPTH; j++) begin
+      if (k < fifo_entries) begin
+        entry = u_queue.u_fifo.g_flops.mem[(int'(u_queue.u_fifo.g_flops.rd_ptr_r)+k)%DEPTH];
+        entry_kp = entry[KP_W-1:0];
+        entry_first[entries] = entry[ROW_COUNT_W+KP_W-1:KP_W];
+        entry_x[entries] = entry_kp.x_det;
+        entry_y[entries] = entry_kp.y_det;
+        entries++;
+      end
+    end
+    if (u_queue.push_r) begin
+      entry_first[entries] = u_queue.push_first_row_r;
+      entry_x[entries] = u_queue.push_kp_r.x_det;
+      entry_y[entries] = u_queue.push_kp_r.y_det;
+      entries++;
+    end
+    for (int k = 0; k < HELD; k++) begin
+      entry_rel[k] = entry_first[k] + row_count_t'(entry_y[k]) - head_row;
+    end
+    for (int k = 0; k < HELD; k++) begin
+      for (int j = 0; j < HELD; j++) begin
         same_tile[k][j] = (entry_first[k] == entry_first[j]) &&
             ((entry_y[k] >> 5) == (entry_y[j] >> 5)) && ((entry_x[k] >> 6) == (entry_x[j] >> 6));
       end
@@ -227,7 +260,9 @@ module fv_kp_queue
   always_comb begin
     if (i_rst_n && !init_r && !i_flush) begin
       assert (int'(u_queue.u_fifo.g_flops.wr_ptr_r) ==
-              (int'(u_queue.u_fifo.g_flops.rd_ptr_r) + entries) % DEPTH);
+              (int'(u_queue.u_fifo.g_flops.rd_ptr_r) + fifo_entries) % DEPTH);
+      assert (!u_queue.push_r || (u_queue.push_first_row_r + row_count_t'(u_queue.push_kp_r.y_det)
+              == last_row_r));
       assert (u_queue.row_valid_r == last_valid_r);
       if (last_valid_r) begin
         assert (u_queue.row_base_r == last_first_r);
@@ -243,7 +278,7 @@ module fv_kp_queue
       end else begin
         assert (entries == 0);
       end
-      for (int k = 0; k < DEPTH; k++) begin
+      for (int k = 0; k < HELD; k++) begin
         if (k < entries) begin
           int tile_entries;
           assert (entry_first[k][4:0] == '0);
@@ -256,7 +291,7 @@ module fv_kp_queue
             assert (row_count_t'(last_first_r - head_row) <= row_count_t'(last_row_r - head_row));
           end
           tile_entries = 0;
-          for (int j = 0; j < DEPTH; j++) begin
+          for (int j = 0; j < HELD; j++) begin
             if (j < entries) begin
               tile_entries += int'(same_tile[k][j]);
               if (j > k && (entry_first[j] != entry_first[k])) begin
@@ -285,7 +320,7 @@ module fv_kp_queue
   always_comb begin
     head_tile  = 2'(head_row >> 5);
     cell_count = '0;
-    for (int k = 0; k < DEPTH; k++) begin
+    for (int k = 0; k < HELD; k++) begin
       if (k < entries) begin
         cell_count[int'(2'((entry_first[k] + row_count_t'(entry_y[k])) >> 5)) * COLS +
             int'(entry_x[k] >> 6)] += 5'd1;
@@ -302,8 +337,8 @@ module fv_kp_queue
         assert (32'(cell_count[place]) <= CAP);
         if (place / COLS == int'(2'(head_tile + 2'd3))) assert (cell_count[place] == '0);
       end
-      for (int k = 0; k < DEPTH; k++) begin
-        for (int j = 0; j < DEPTH; j++) begin
+      for (int k = 0; k < HELD; k++) begin
+        for (int j = 0; j < HELD; j++) begin
           if ((k < entries) && (j < entries) &&
               (((entry_first[k] + row_count_t'(entry_y[k])) >> 5) ==
                ((entry_first[j] + row_count_t'(entry_y[j])) >> 5)))

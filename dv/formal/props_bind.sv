@@ -214,8 +214,8 @@ bind skr_kp_queue skr_kp_queue_props #(
     .i_y         (i_push_kp.y_det),
     .i_first_row (i_push_first_row),
     .i_push      (push),
-    .i_drop      (o_drop_tile_cap),
-    .i_count     (count),
-    .i_head_row  (head_first_row + ROW_COUNT_W'(head_kp.y_det)),
+    .i_drop      (drop),
+    .i_count     (held),
+    .i_head_row  (oldest_row),
     .i_pick      (1'b1)
 );

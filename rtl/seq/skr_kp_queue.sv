@@ -31,7 +31,7 @@ module skr_kp_queue
   typedef logic [ROW_COUNT_W-1:0] row_count_t;
 
   localparam int unsigned KP_W = $bits(keypoint_t);
-  localparam int unsigned ENTRY_W = ROW_COUNT_W + KP_W;
+  localparam int unsigned ENTRY_W = 2 * ROW_COUNT_W + KP_W;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned TILE_COLS = MAX_STRIPE_W / TILE_W;
   localparam int unsigned TILE_COL_W = $clog2(TILE_COLS);
@@ -77,21 +77,55 @@ module skr_kp_queue
     end
   end
 
-  assign o_drop_tile_cap = take && !keep;
+  // The drop pulse leaves from a flop, and a flush clears it with the keypoint it counts.
+  logic drop;
+  logic drop_r;
 
-  // QUEUE
+  assign drop = take && !keep;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) drop_r <= 1'b0;
+    else drop_r <= drop;
+  end
+
+  assign o_drop_tile_cap = drop_r;
+
+  // PUSH REGISTER
+  // Each entry carries its reserve row, so the queue's reserve leaves through a mux only.
+  // A kept keypoint waits here a clock, which keeps the reserve's adder off the FIFO's
+  // bypass into its head, and the ready leaves one entry for it.
   logic                     push;
-  logic                     full;
+  logic                     push_r;
+  keypoint_t                push_kp_r;
+  row_count_t               push_first_row_r;
+  row_count_t               push_reserve_r;
   logic                     empty;
-  logic                     pop;
+  logic                     load;
   logic       [ENTRY_W-1:0] head;
   logic       [COUNT_W-1:0] count;
   keypoint_t                head_kp;
   row_count_t               head_first_row;
+  row_count_t               head_reserve;
 
-  assign o_push_ready = !full;
   assign push = take && keep;
+  assign o_push_ready = (count < COUNT_W'(DEPTH - 1));
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) push_r <= 1'b0;
+    else push_r <= push;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      push_kp_r        <= i_push_kp;
+      push_first_row_r <= i_push_first_row;
+      push_reserve_r   <= i_push_first_row + ((i_push_kp.y_det > dim_t'(REACH)) ?
+          row_count_t'(i_push_kp.y_det) - row_count_t'(REACH) : '0);
+    end
+  end
+
+  // QUEUE
+  /* verilator lint_off PINCONNECTEMPTY */
   skr_fifo #(
       .DEPTH(DEPTH),
       .WIDTH(ENTRY_W)
@@ -99,25 +133,32 @@ module skr_kp_queue
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
-      .i_push (push),
-      .i_data ({i_push_first_row, i_push_kp}),
-      .o_full (full),
-      .i_pop  (pop),
+      .i_push (push_r),
+      .i_data ({push_reserve_r, push_first_row_r, push_kp_r}),
+      .o_full (),
+      .i_pop  (load),
       .o_data (head),
       .o_empty(empty),
       .o_count(count)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign {head_first_row, head_kp} = head;
+  assign {head_reserve, head_first_row, head_kp} = head;
 
   // RELEASE
-  // The orientation unit reads through one stripe base, so a keypoint of another
-  // stripe waits until the unit is empty.
+  // The head moves into an output register once the window holds every row it reads. The
+  // orientation unit reads through one stripe base, so a keypoint of another stripe moves
+  // only while the unit is empty and the register holds nothing.
   row_count_t ready_row;
   row_count_t need_row;
   row_count_t ready_gap;
   logic       rows_ready;
   logic       same_base;
+  logic       out_valid_r;
+  keypoint_t  out_kp_r;
+  row_count_t out_first_row_r;
+  row_count_t out_reserve_r;
+  logic       pop;
   row_count_t ori_first_row_r;
 
   always_comb begin
@@ -128,28 +169,57 @@ module skr_kp_queue
 
   assign ready_gap = i_newest_row - ready_row;
   assign rows_ready = !ready_gap[ROW_COUNT_W-1];
-  assign same_base = i_ori_idle || (ori_first_row_r == head_first_row);
-  assign o_kp_valid = !empty && rows_ready && same_base;
-  assign o_kp = head_kp;
-  assign pop = o_kp_valid && i_kp_ready;
+  assign pop = out_valid_r && i_kp_ready;
+  assign same_base = out_valid_r ? (pop && (out_first_row_r == head_first_row)) :
+      (i_ori_idle || (ori_first_row_r == head_first_row));
+  assign load = !empty && rows_ready && same_base;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) out_valid_r <= 1'b0;
+    else if (load || pop) out_valid_r <= load;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      out_kp_r        <= head_kp;
+      out_first_row_r <= head_first_row;
+      out_reserve_r   <= head_reserve;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) ori_first_row_r <= '0;
-    else if (pop) ori_first_row_r <= head_first_row;
+    else if (pop) ori_first_row_r <= out_first_row_r;
   end
 
+  assign o_kp_valid = out_valid_r;
+  assign o_kp = out_kp_r;
   assign o_ori_first_row = ori_first_row_r;
 
   // RESERVE
-  assign o_reserve_valid = !empty;
-  assign o_reserve = head_first_row + ((head_kp.y_det > dim_t'(REACH)) ?
-      row_count_t'(head_kp.y_det) - row_count_t'(REACH) : '0);
-  assign o_idle = (count == '0);
+  assign o_reserve_valid = out_valid_r || !empty || push_r;
+  assign o_reserve = out_valid_r ? out_reserve_r : !empty ? head_reserve : push_reserve_r;
+  assign o_idle = !out_valid_r && (count == '0) && !push_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic       [COUNT_W-1:0] held;
+  row_count_t               oldest_row;
+  row_count_t               reserve_gap;
+
+  assign held = count + COUNT_W'(out_valid_r) + COUNT_W'(push_r);
+  assign oldest_row = out_valid_r ? out_first_row_r + row_count_t'(out_kp_r.y_det) :
+      !empty ? head_first_row + row_count_t'(head_kp.y_det) :
+      push_first_row_r + row_count_t'(push_kp_r.y_det);
+  assign reserve_gap = oldest_row - o_reserve;
+
+  a_reserve_reach :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_reserve_valid |-> reserve_gap <= row_count_t'(REACH))
+  else $error("skr_kp_queue: reserve row not within the reach of the oldest keypoint");
+
   a_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) count <= COUNT_W'(BOUND))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) held <= COUNT_W'(BOUND))
   else $error("skr_kp_queue: more keypoints queued than three tile rows can hold");
 
   a_release_held :

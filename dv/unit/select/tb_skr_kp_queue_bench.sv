@@ -80,6 +80,12 @@ module tb_skr_kp_queue_bench (
   entry_t stream[$];  // keypoints of the case in arrival order
   int next_push = 0;
   entry_t queued[$];  // reference queue
+  entry_t pend;  // the push register
+  bit pend_valid = 0;
+  entry_t out_entry;  // the output register
+  bit out_valid = 0;
+  row_count_t ori_base = '0;  // stripe base of the last keypoint released
+  bit drop_due = 0;  // the drop pulse of the last clock's push
   int tile_count[string];  // kept keypoints of each tile, by stripe base and tile
   longint held_until[$];  // orientation unit model, one entry a keypoint inside
   row_count_t held_base = '0;
@@ -120,10 +126,21 @@ module tb_skr_kp_queue_bench (
     return !gap[ROW_COUNT_W-1];
   endfunction
 
-  function automatic bit head_free();
+  // The head moves into the output register while the register is empty or taken,
+  // and a keypoint of another stripe only into an empty register.
+  function automatic bit head_loads(bit pop);
     if (queued.size() == 0) return 0;
     if (!row_reached(ready_row(queued[0]))) return 0;
-    return (held_until.size() == 0) || (held_base == queued[0].first_row);
+    if (out_valid) return pop && (out_entry.first_row == queued[0].first_row);
+    return ori_idle || (ori_base == queued[0].first_row);
+  endfunction
+
+  function automatic entry_t oldest_entry();
+    return out_valid ? out_entry : (queued.size() != 0) ? queued[0] : pend;
+  endfunction
+
+  function automatic bit holds_any();
+    return out_valid || (queued.size() != 0) || pend_valid;
   endfunction
 
   function automatic string tile_key(entry_t entry);
@@ -195,8 +212,8 @@ module tb_skr_kp_queue_bench (
   // not overwrite rows the queue head still needs, as the retention freeze ensures.
   function automatic void drive_inputs();
     bit may_advance;
-    may_advance = (queued.size() == 0) ||
-        (signed'(row_count_t'(newest_row - ready_row(queued[0]))) < HOLD_SLACK);
+    may_advance = !holds_any() ||
+        (signed'(row_count_t'(newest_row - ready_row(oldest_entry()))) < HOLD_SLACK);
     if (may_advance && ($urandom_range(0, 99) < advance_percent)) begin
       newest_row = newest_row + row_count_t'($urandom_range(1, 2));
     end
@@ -224,8 +241,8 @@ module tb_skr_kp_queue_bench (
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
     if (i_rst_n && o_done === 1'b0 && push_valid !== 1'bx) begin
-      bit want_valid;
       bit pop;
+      bit load;
       entry_t entry;
 
       if (check_after_flush) begin
@@ -237,36 +254,38 @@ module tb_skr_kp_queue_bench (
         end
       end
 
-      want_valid = head_free();
-      if (kp_valid !== want_valid) begin
+      if (kp_valid !== out_valid) begin
         fail($sformatf(
              "case %0d: o_kp_valid %b, expected %b with %0d queued, newest row %0d",
              case_id,
              kp_valid,
-             want_valid,
+             out_valid,
              queued.size(),
              newest_row
              ));
       end
-      if (idle !== (queued.size() == 0)) begin
+      if (idle !== !holds_any()) begin
         fail($sformatf("case %0d: o_idle %b with %0d queued", case_id, idle, queued.size()));
       end
-      if (reserve_valid !== (queued.size() != 0)) begin
+      if (reserve_valid !== holds_any()) begin
         fail($sformatf(
              "case %0d: o_reserve_valid %b with %0d queued", case_id, reserve_valid, queued.size()
              ));
-      end else if (queued.size() != 0) begin
+      end else if (holds_any()) begin
         int low;
-        low = int'(queued[0].kp.y_det) - REACH;
+        low = int'(oldest_entry().kp.y_det) - REACH;
         if (low < 0) low = 0;
-        if (reserve !== queued[0].first_row + row_count_t'(low)) begin
+        if (reserve !== oldest_entry().first_row + row_count_t'(low)) begin
           fail($sformatf(
                "case %0d: reserve %0d, expected %0d",
                case_id,
                reserve,
-               queued[0].first_row + row_count_t'(low)
+               oldest_entry().first_row + row_count_t'(low)
                ));
         end
+      end
+      if (drop_tile_cap !== drop_due) begin
+        fail($sformatf("case %0d: drop pulse %b, expected %b", case_id, drop_tile_cap, drop_due));
       end
       if (held_until.size() != 0 && ori_first_row !== held_base) begin
         fail($sformatf(
@@ -278,57 +297,61 @@ module tb_skr_kp_queue_bench (
       end
       if (push_valid && !push_ready) fail($sformatf("case %0d: push refused", case_id));
 
-      // pop
-      pop = kp_valid && kp_ready && want_valid;
+      // pop, or a load of the output register
+      pop  = kp_valid && kp_ready && out_valid;
+      load = head_loads(pop);
       if (pop) begin
-        if (kp !== queued[0].kp) begin
+        if (kp !== out_entry.kp) begin
           fail($sformatf(
-               "case %0d: keypoint id %0h released, expected id %0h", case_id, kp.x, queued[0].kp.x
+               "case %0d: keypoint id %0h released, expected id %0h", case_id, kp.x, out_entry.kp.x
                ));
         end else begin
           passed++;
         end
-        held_base = queued[0].first_row;
-        void'(queued.pop_front());
+        held_base = out_entry.first_row;
+        ori_base = out_entry.first_row;
+        out_valid = 0;
         held_until.push_back(cycle + longint'($urandom_range(1, 40)));
         seen_pops++;
       end
+      if (load) begin
+        out_entry = queued.pop_front();
+        out_valid = 1;
+      end
+      if (pend_valid) queued.push_back(pend);
+      pend_valid = 0;
 
-      // push, with the drop pulse of its own clock
+      // push, whose drop pulse leaves a clock later
+      drop_due = 0;
       if (push_valid) begin
         entry.kp = push_kp;
         entry.first_row = push_first_row;
-        if (drop_tile_cap !== !keeps(entry)) begin
-          fail($sformatf(
-               "case %0d: drop pulse %b for keypoint id %0h, expected %b",
-               case_id,
-               drop_tile_cap,
-               push_kp.x,
-               !keeps(
-                   entry
-               )
-               ));
-        end
         if (!keeps(entry)) begin
           expected_drops++;
+          drop_due = 1;
         end else begin
           if (!tile_count.exists(tile_key(entry))) tile_count[tile_key(entry)] = 0;
           tile_count[tile_key(entry)]++;
-          queued.push_back(entry);
+          pend = entry;
+          pend_valid = 1;
           expected_pops++;
         end
         next_push++;
-      end else if (drop_tile_cap) begin
-        fail($sformatf("case %0d: drop pulse with no push", case_id));
       end
       if (drop_tile_cap) seen_drops++;
 
       while (held_until.size() != 0 && held_until[0] <= cycle) void'(held_until.pop_front());
 
       // A flush empties the queue and the orientation unit in the same clock,
-      // so a keypoint pushed or released in it is lost.
+      // so a keypoint pushed or released in it is lost, and so is the drop pulse
+      // of a keypoint pushed in it.
       if (flush) begin
-        expected_pops -= queued.size();
+        expected_pops -= queued.size() + int'(out_valid) + int'(pend_valid);
+        pend_valid = 0;
+        if (drop_due) expected_drops--;
+        drop_due = 0;
+        out_valid = 0;
+        ori_base = reset_ori_first_row;
         queued.delete();
         tile_count.delete();
         held_until.delete();
@@ -402,7 +425,7 @@ module tb_skr_kp_queue_bench (
     longint start;
     start_case(traffic, cap, free_base(), dense_first_row);
     start = cycle;
-    while (next_push < stream.size() || queued.size() != 0 || held_until.size() != 0) begin
+    while (next_push < stream.size() || holds_any() || held_until.size() != 0) begin
       drive_inputs();
       @(negedge i_clk);
       if (cycle - start > WATCHDOG_CLOCKS) begin
@@ -444,7 +467,7 @@ module tb_skr_kp_queue_bench (
     end
     drive_inputs();
     flush = 1'b1;
-    busy  = (queued.size() != 0) || push_valid;
+    busy  = holds_any() || push_valid;
     @(negedge i_clk);
     flush = 1'b0;
     push_valid = 1'b0;
