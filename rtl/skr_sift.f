@@ -53,6 +53,7 @@ desc/skr_desc.sv
 select/skr_select_pkg.sv
 select/skr_select_topn.sv
 select/skr_select_lists.sv
+select/skr_select_core.sv
 select/skr_select.sv
 seq/skr_freeze.sv
 seq/skr_counters.sv

@@ -18,6 +18,7 @@ LINT_DEPS.arith := refine
 LINT_DEPS.orient := refine arith
 LINT_DEPS.desc := refine arith
 LINT_DEPS.kppath := refine arith window orient desc select seq
+LINT_DEPS.select := refine seq
 lint_files = $(addprefix $(LINT_RTL)/$(1)/,$(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*\#' -e '^[[:space:]]*//' $(LINT_RTL)/$(1)/$(1).f 2>/dev/null))
 lint_unit_tops = for file in $(filter-out %_pkg.sv,$(call lint_files,$(1))); do \
     module=$$(basename $$file .sv); \

@@ -4,8 +4,6 @@ module skr_kp_path
   import skr_window_pkg::row_count_t;
   import skr_refine_pkg::refine_res_t;
   import skr_refine_pkg::refine_outcome_e;
-  import skr_refine_pkg::REFINE_ACCEPTED;
-  import skr_select_pkg::tile_row_t;
 #(
     parameter bit DESC_EN   = 1'b1,
     parameter bit BUDGET_EN = 1'b1
@@ -95,51 +93,11 @@ module skr_kp_path
       .o_idle          (window_idle)
   );
 
-  // CANDIDATE STRIPE BASES
-  logic        cand_take;
+  // REFINER
   logic        res_valid;
   logic        res_ready;
-  logic        res_take;
   refine_res_t res;
-  row_count_t  res_first_row;
-  logic        cand_reserve_valid;
-  row_count_t  cand_reserve;
-  logic        oldest_cand_valid;
-  row_count_t  oldest_cand_first_row;
-  logic        oldest_cand_y_valid;
-  dim_t        oldest_cand_y;
-  logic        cand_rows_idle;
-
-  assign cand_take = i_cand_valid && o_cand_ready;
-  assign res_take  = res_valid && res_ready;
-
-  skr_cand_rows #(
-      .ROW_COUNT_W ($bits(row_count_t)),
-      .QUEUE_DEPTH (CAND_QUEUE_DEPTH),
-      .REFINE_DEPTH(skr_refine_pkg::NUM_SLOTS),
-      .REACH       (KP_REACH)
-  ) u_cand_rows (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_flush           (i_flush),
-      .i_first_row       (first_row),
-      .i_cand_pulse      (i_cand_pulse),
-      .i_cand_valid      (i_cand_valid),
-      .i_cand_take       (cand_take),
-      .i_cand_y          (i_cand.y),
-      .i_res_take        (res_take),
-      .o_res_first_row   (res_first_row),
-      .o_reserve_valid   (cand_reserve_valid),
-      .o_reserve         (cand_reserve),
-      .o_oldest_valid    (oldest_cand_valid),
-      .o_oldest_first_row(oldest_cand_first_row),
-      .o_oldest_y_valid  (oldest_cand_y_valid),
-      .o_oldest_y        (oldest_cand_y),
-      .o_idle            (cand_rows_idle)
-  );
-
-  // REFINER
-  logic refine_idle;
+  logic        refine_idle;
 
   skr_refine u_refine (
       .i_clk       (i_clk),
@@ -156,109 +114,49 @@ module skr_kp_path
       .o_idle      (refine_idle)
   );
 
-  // BUDGET SELECTOR
-  // With the budget off, accepted keypoints go straight to the keypoint queue and
-  // its tile cap. With the budget on, the selector decides and the cap is off.
-  logic       accepted;
-  logic       budget_on;
-  logic       push_valid;
-  logic       push_ready;
-  keypoint_t  push_kp;
-  row_count_t push_first_row;
-  logic       drop_budget;
+  // SELECTOR
+  // Every refiner result passes through the selector, which applies the tile cap with
+  // the budget off and the budget otherwise, so the keypoint queue's own cap stays off.
+  logic       kept_valid;
+  logic       kept_ready;
+  keypoint_t  kept;
+  row_count_t kept_first_row;
   logic       select_tile_cap;
   logic       select_reserve_valid;
   row_count_t select_reserve;
   logic       select_idle;
 
-  assign accepted = res_valid && res.outcome == REFINE_ACCEPTED;
-
-  if (BUDGET_EN) begin : g_select
-    logic       acc_allow;
-    logic       acc_valid;
-    logic       acc_ready;
-    logic       acc_take;
-    logic       kept_valid;
-    keypoint_t  kept;
-    tile_row_t  select_oldest_row;
-    row_t       rows_done;
-    logic       stripe_end;
-    row_count_t select_first_row;
-    logic       unit_idle;
-
-    assign budget_on = (i_budget != '0);
-    assign acc_valid = budget_on && accepted && acc_allow;
-    assign acc_take  = acc_valid && acc_ready;
-
-    skr_select #(
-        .BUDGET_EN(BUDGET_EN)
-    ) u_select (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_flush        (i_flush),
-        .i_budget       (i_budget),
-        .i_acc_valid    (acc_valid),
-        .o_acc_ready    (acc_ready),
-        .i_acc          (res.kp),
-        .i_rows_done    (rows_done),
-        .i_stripe_end   (stripe_end),
-        .o_kept_valid   (kept_valid),
-        .i_kept_ready   (budget_on && push_ready),
-        .o_kept         (kept),
-        .o_drop_tile_cap(select_tile_cap),
-        .o_drop_budget  (drop_budget),
-        .o_oldest_row   (select_oldest_row),
-        .o_idle         (unit_idle)
-    );
-
-    skr_select_ctrl #(
-        .ROW_COUNT_W($bits(row_count_t)),
-        .REACH      (KP_REACH)
-    ) u_select_ctrl (
-        .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
-        .i_flush           (i_flush),
-        .i_frame_h         (i_frame_h),
-        .i_newest_row      (newest_row),
-        .i_acc_valid       (accepted),
-        .i_acc_first_row   (res_first_row),
-        .i_acc_y           (res.kp.y_det),
-        .o_acc_allow       (acc_allow),
-        .i_acc_take        (acc_take),
-        .i_oldest_valid    (oldest_cand_valid),
-        .i_oldest_first_row(oldest_cand_first_row),
-        .i_oldest_y_valid  (oldest_cand_y_valid),
-        .i_oldest_y        (oldest_cand_y),
-        .i_select_idle     (unit_idle),
-        .i_oldest_row      (select_oldest_row),
-        .o_rows_done       (rows_done),
-        .o_stripe_end      (stripe_end),
-        .o_first_row       (select_first_row),
-        .o_reserve_valid   (select_reserve_valid),
-        .o_reserve         (select_reserve)
-    );
-
-    assign select_idle    = unit_idle;
-    assign push_valid     = budget_on ? kept_valid : accepted;
-    assign push_kp        = budget_on ? kept : res.kp;
-    assign push_first_row = budget_on ? select_first_row : res_first_row;
-    assign res_ready      = budget_on ? (!accepted || acc_take) : push_ready;
-  end else begin : g_no_select
-    logic unused_oldest;
-
-    assign unused_oldest = ^{oldest_cand_valid, oldest_cand_first_row, oldest_cand_y_valid,
-        oldest_cand_y, i_budget};
-    assign budget_on = 1'b0;
-    assign drop_budget = 1'b0;
-    assign select_tile_cap = 1'b0;
-    assign select_reserve_valid = 1'b0;
-    assign select_reserve = '0;
-    assign select_idle = 1'b1;
-    assign push_valid = accepted;
-    assign push_kp = res.kp;
-    assign push_first_row = res_first_row;
-    assign res_ready = push_ready;
-  end
+  skr_select #(
+      .BUDGET_EN   (BUDGET_EN),
+      .ROW_COUNT_W ($bits(row_count_t)),
+      .CAND_DEPTH  (CAND_QUEUE_DEPTH),
+      .REFINE_DEPTH(skr_refine_pkg::NUM_SLOTS),
+      .REACH       (KP_REACH)
+  ) u_select (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (i_flush),
+      .i_frame_h       (i_frame_h),
+      .i_budget        (i_budget),
+      .i_first_row     (first_row),
+      .i_newest_row    (newest_row),
+      .i_cand_pulse    (i_cand_pulse),
+      .i_cand_valid    (i_cand_valid),
+      .i_cand_ready    (o_cand_ready),
+      .i_cand_y        (i_cand.y),
+      .i_res_valid     (res_valid),
+      .o_res_ready     (res_ready),
+      .i_res           (res),
+      .o_kept_valid    (kept_valid),
+      .i_kept_ready    (kept_ready),
+      .o_kept          (kept),
+      .o_kept_first_row(kept_first_row),
+      .o_drop_tile_cap (select_tile_cap),
+      .o_drop_budget   (o_drop_budget),
+      .o_reserve_valid (select_reserve_valid),
+      .o_reserve       (select_reserve),
+      .o_idle          (select_idle)
+  );
 
   // KEYPOINT QUEUE
   logic       drop_tile_cap;
@@ -279,11 +177,11 @@ module skr_kp_path
       .i_rst_n         (i_rst_n),
       .i_flush         (i_flush),
       .i_frame_h       (i_frame_h),
-      .i_cap_en        (!budget_on),
-      .i_push_valid    (push_valid),
-      .o_push_ready    (push_ready),
-      .i_push_kp       (push_kp),
-      .i_push_first_row(push_first_row),
+      .i_cap_en        (1'b0),
+      .i_push_valid    (kept_valid),
+      .o_push_ready    (kept_ready),
+      .i_push_kp       (kept),
+      .i_push_first_row(kept_first_row),
       .o_drop_tile_cap (drop_tile_cap),
       .i_newest_row    (newest_row),
       .i_ori_idle      (ori_idle),
@@ -360,8 +258,6 @@ module skr_kp_path
       .i_queue_reserve (queue_reserve),
       .i_select_valid  (select_reserve_valid),
       .i_select_reserve(select_reserve),
-      .i_cand_valid    (cand_reserve_valid),
-      .i_cand_reserve  (cand_reserve),
       .o_oldest_row    (oldest_row),
       .o_idle          (retain_idle)
   );
@@ -411,10 +307,6 @@ module skr_kp_path
     );
   end
 
-  logic unused_level_det;
-
-  assign unused_level_det = ^res.level_det;
-
   // RECORD ROWS
   // The record units do not carry the detected row or the stripe base. Records
   // leave in job order, so both wait here from the job's take to its record.
@@ -442,14 +334,13 @@ module skr_kp_path
   /* verilator lint_on PINCONNECTEMPTY */
 
   // EVENTS AND IDLE
-  assign o_refined = res_take;
+  assign o_refined = res_valid && res_ready;
   assign o_refine_outcome = res.outcome;
   assign o_drop_tile_cap = drop_tile_cap || select_tile_cap;
-  assign o_drop_budget = drop_budget;
   assign o_oriented = job_take && ori_job.peak == '0;
   assign o_busy = !ori_idle || !record_idle;
-  assign o_idle = window_idle && cand_rows_idle && refine_idle && select_idle && kp_queue_idle &&
-      ori_idle && retain_idle && record_idle && rec_rows_empty;
+  assign o_idle = window_idle && refine_idle && select_idle && kp_queue_idle && ori_idle &&
+      retain_idle && record_idle && rec_rows_empty;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

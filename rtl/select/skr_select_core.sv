@@ -1,5 +1,5 @@
-// Tile cap and budget selection of accepted keypoints, in detection order.
-module skr_select
+// Tile cap and budget selection of accepted keypoints of one stripe, in detection order.
+module skr_select_core
   import skr_pkg::*;
   import skr_select_pkg::*;
 #(
@@ -499,55 +499,55 @@ module skr_select
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       take && !i_flush && order_open_r |-> (i_acc.y_det > order_y_r)
       || ((i_acc.y_det == order_y_r) && (i_acc.x_det >= order_x_r)))
-  else $error("skr_select: keypoints out of detection order within a stripe");
+  else $error("skr_select_core: keypoints out of detection order within a stripe");
 
   a_budget_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !o_idle |-> $stable(i_budget))
-  else $error("skr_select: budget changed while keypoints are held");
+  else $error("skr_select_core: budget changed while keypoints are held");
 
   a_acc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_acc_valid && !o_acc_ready && !i_flush |=> i_acc_valid && $stable(
       i_acc
   ))
-  else $error("skr_select: input keypoint withdrawn or changed while waiting");
+  else $error("skr_select_core: input keypoint withdrawn or changed while waiting");
 
   a_kept_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_kept_valid && !i_kept_ready && !i_flush |=> o_kept_valid && $stable(
       o_kept
   ))
-  else $error("skr_select: kept keypoint withdrawn or changed while waiting");
+  else $error("skr_select_core: kept keypoint withdrawn or changed while waiting");
 
   a_no_join_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       store |-> !(rel_started_r && (s3_r.row_slot == rel_slot_r)))
-  else $error("skr_select: keypoint for a tile row already released");
+  else $error("skr_select_core: keypoint for a tile row already released");
 
   a_no_read_write_clash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       rd_en_r && store |-> rd_addr_r[STORE_ADDR_W-1-:ROW_SLOT_W] != s3_r.row_slot)
-  else $error("skr_select: store read and written in one row slot");
+  else $error("skr_select_core: store read and written in one row slot");
 
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       !(rd_data_valid_r && s3_fire && !budget_on_r && cap_keep))
-  else $error("skr_select: two pushes into the output queue");
+  else $error("skr_select_core: two pushes into the output queue");
 
   a_join_held_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       s1_go && !s1_new_row && budget_on_r |-> |(occupied_r & ~done_r & fill_hot))
-  else $error("skr_select: keypoint for a tile row already complete");
+  else $error("skr_select_core: keypoint for a tile row already complete");
 
   a_ring_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       alloc && budget_on_r |-> !(|(occupied_r & alloc_hot)))
-  else $error("skr_select: row slot taken while in use");
+  else $error("skr_select_core: row slot taken while in use");
 
   a_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (alloc_slot_r <= LAST_SLOT) && (rel_slot_r <= LAST_SLOT) && (fill_slot_r <= LAST_SLOT))
-  else $error("skr_select: row slot pointer out of range");
+  else $error("skr_select_core: row slot pointer out of range");
 `endif
 
 endmodule

@@ -82,13 +82,28 @@ module skr_cand_rows
 
   assign o_res_first_row = inside_first_row;
 
+  // QUEUE HEAD
+  // The row of the queue head is seen a clock late, so the outputs below depend on
+  // registers only. A head taken in that clock is in the refiner list by then.
+  logic head_valid_r;
+  dim_t head_y_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) head_valid_r <= 1'b0;
+    else head_valid_r <= i_cand_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_y_r <= i_cand_y;
+  end
+
   // OLDEST CANDIDATE
   // A candidate written to the queue but not yet at its head is newer than the
   // default row the retention falls back on, so it needs no entry here.
   always_comb begin
     o_reserve_valid = 1'b1;
     if (!inside_empty) o_reserve = inside_reserve;
-    else if (i_cand_valid && !queued_empty) o_reserve = reserve_of(queued_head, i_cand_y);
+    else if (head_valid_r && !queued_empty) o_reserve = reserve_of(queued_head, head_y_r);
     else begin
       o_reserve_valid = 1'b0;
       o_reserve = '0;
@@ -98,8 +113,8 @@ module skr_cand_rows
   // OLDEST UNRESOLVED CANDIDATE
   assign o_oldest_valid = !inside_empty || !queued_empty;
   assign o_oldest_first_row = inside_empty ? queued_head : inside_first_row;
-  assign o_oldest_y_valid = !inside_empty || (i_cand_valid && !queued_empty);
-  assign o_oldest_y = inside_empty ? i_cand_y : inside_y;
+  assign o_oldest_y_valid = !inside_empty || (head_valid_r && !queued_empty);
+  assign o_oldest_y = inside_empty ? head_y_r : inside_y;
 
   assign o_idle = queued_empty && inside_empty;
 

@@ -12,7 +12,7 @@ module skr_select_ctrl
     input logic i_flush,
     input dim_t i_frame_h,
     input logic [ROW_COUNT_W-1:0] i_newest_row,
-    // ACCEPTED KEYPOINTS
+    // ACCEPTED KEYPOINT WAITING FOR THE SELECTOR
     input logic i_acc_valid,
     input logic [ROW_COUNT_W-1:0] i_acc_first_row,
     input dim_t i_acc_y,
@@ -60,25 +60,35 @@ module skr_select_ctrl
   // COMPLETED ROWS
   // Every candidate of a row is detected once the window holds DETECT_LAG rows
   // more, and the whole stripe once it holds the last row. A detected candidate
-  // that is not yet at the queue head lies above that bound.
-  row_gap_t stored;
-  row_gap_t last_row;
-  logic     stored_all;
-  logic     oldest_here;
-  row_gap_t detected;
-  row_gap_t resolved;
-  row_gap_t done;
+  // that is not yet at the queue head lies above that bound. The stored row is
+  // taken a clock late, so the completed rows depend on registers only, and an
+  // accepted keypoint that waits is older than every candidate.
+  row_count_t newest_r;
+  row_gap_t   stored;
+  row_gap_t   last_row;
+  logic       stored_all;
+  logic       oldest_here;
+  logic       waiting_here;
+  row_gap_t   detected;
+  row_gap_t   resolved;
+  row_gap_t   done;
 
-  assign stored = row_gap_t'(i_newest_row - first_row_r);
+  always_ff @(posedge i_clk) begin
+    newest_r <= i_newest_row;
+  end
+
+  assign stored = row_gap_t'(newest_r - first_row_r);
   assign last_row = row_gap_t'(i_frame_h) - row_gap_t'(1);
   assign stored_all = (stored >= last_row);
   assign oldest_here = i_oldest_valid && (i_oldest_first_row == first_row_r);
+  assign waiting_here = i_acc_valid && (i_acc_first_row == first_row_r);
 
   always_comb begin
     detected = stored_all ? last_row : stored - row_gap_t'(DETECT_LAG);
     if (detected < row_gap_t'(-1)) detected = row_gap_t'(-1);
     resolved = last_row;
     if (oldest_here && i_oldest_y_valid) resolved = row_gap_t'(i_oldest_y) - row_gap_t'(1);
+    if (waiting_here) resolved = row_gap_t'(i_acc_y) - row_gap_t'(1);
     done = (resolved < detected) ? resolved : detected;
   end
 
@@ -88,9 +98,10 @@ module skr_select_ctrl
   assign unused_done_high = ^done[ROW_COUNT_W-1:ROW_W];
   assign o_rows_done = done[ROW_W-1:0];
 
-  // The stripe end is given once a stripe, when every row is stored and no candidate of
-  // the stripe is left, and before any keypoint of the next stripe is taken.
-  assign o_stripe_end = open_r && stored_all && !oldest_here;
+  // The stripe end is given once a stripe, when every row is stored and no candidate or
+  // waiting keypoint of the stripe is left, and before any keypoint of the next stripe is
+  // taken.
+  assign o_stripe_end = open_r && stored_all && !oldest_here && !waiting_here;
 
   // RESERVE
   dim_t low_first;

@@ -10,7 +10,7 @@ SELECT_BUILD_DIR ?= $(or $(BUILD),build)/unit/select
 SELECT_SEED ?= 1
 SELECT_LIST := $(SELECT_UNIT_DIR)/tb_skr_select.f
 SELECT_VERILATOR_DIR := $(SELECT_BUILD_DIR)/verilator
-SELECT_RTL := rtl/pkg/skr_pkg.sv $(wildcard rtl/common/*.sv rtl/select/*.sv rtl/select/select.f) \
+SELECT_RTL := rtl/pkg/skr_pkg.sv rtl/refine/skr_refine_pkg.sv $(wildcard rtl/common/*.sv rtl/select/*.sv rtl/select/select.f) \
   rtl/seq/skr_select_ctrl.sv rtl/seq/skr_kp_queue.sv \
   rtl/seq/skr_cand_rows.sv \
   $(wildcard dv/formal/*_props.sv dv/formal/props_bind.sv dv/formal/props.f)
@@ -34,7 +34,7 @@ test-select: test-select-sim test-select-verilator
 # missing reset shows up as a failure.
 SELECT_SIM_RUNS := four_state random_start
 select_sim_flags.four_state :=
-select_sim_flags.random_start = $(call sim_random_start,$(SELECT_SEED),skr_select)
+select_sim_flags.random_start = $(call sim_random_start,$(SELECT_SEED),skr_select_core)
 
 test-select-sim: $(SELECT_SIM_RUNS:%=$(SELECT_BUILD_DIR)/sim/%.pass)
 

@@ -74,6 +74,8 @@ module tb_skr_cand_rows_bench (
   row_count_t queued[$];  // stripe bases of detected candidates not yet taken
   dim_t queued_y[$];  // their rows, offered on i_cand_y once at the head
   cand_t refining[$];  // candidates in the refiner
+  bit head_seen = 0;  // the head offered in the last clock, which the outputs see
+  dim_t head_seen_y;
   int one_list_clocks = 0;  // clocks with exactly one of the two lists empty
   int full_clocks = 0;
   int busy_flushes = 0;
@@ -160,12 +162,12 @@ module tb_skr_cand_rows_bench (
         end
       end
 
-      want_y_valid = (refining.size() != 0) || (cand_valid && queued.size() != 0);
+      want_y_valid = (refining.size() != 0) || (head_seen && queued.size() != 0);
       if (oldest_y_valid !== want_y_valid) begin
         fail($sformatf(
              "case %0d: o_oldest_y_valid %b, expected %b", case_id, oldest_y_valid, want_y_valid));
       end else if (want_y_valid) begin
-        want_y = (refining.size() != 0) ? refining[0].y : queued_y[0];
+        want_y = (refining.size() != 0) ? refining[0].y : head_seen_y;
         if (oldest_y !== want_y) begin
           fail($sformatf("case %0d: oldest row %0d, expected %0d", case_id, oldest_y, want_y));
         end
@@ -173,7 +175,7 @@ module tb_skr_cand_rows_bench (
 
       want_reserve_valid = want_y_valid;
       if (refining.size() != 0) want_reserve = reserve_row(refining[0].first_row, refining[0].y);
-      else if (want_reserve_valid) want_reserve = reserve_row(queued[0], queued_y[0]);
+      else if (want_reserve_valid) want_reserve = reserve_row(queued[0], head_seen_y);
       if (reserve_valid !== want_reserve_valid) begin
         fail($sformatf(
              "case %0d: o_reserve_valid %b, expected %b", case_id, reserve_valid, want_reserve_valid
@@ -217,8 +219,12 @@ module tb_skr_cand_rows_bench (
         queued_y.push_back(dim_t'($urandom_range(0, 2 * REACH + 20)));
       end
 
+      head_seen   = cand_valid;
+      head_seen_y = cand_y;
+
       // A flush empties both lists over a detection, take or result of its clock.
       if (flush) begin
+        head_seen = 0;
         queued.delete();
         queued_y.delete();
         refining.delete();

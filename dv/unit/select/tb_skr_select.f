@@ -1,6 +1,7 @@
 -F ../../../rtl/macros/macros.f
 ../../../rtl/pkg/skr_pkg.sv
 -F ../../../rtl/common/common.f
+../../../rtl/refine/skr_refine_pkg.sv
 -F ../../../rtl/select/select.f
 ../../../rtl/seq/skr_select_ctrl.sv
 ../../../rtl/seq/skr_kp_queue.sv

@@ -34,7 +34,7 @@ module tb_skr_select_bench #(
   tile_row_t       oldest_row;
   logic            idle;
 
-  skr_select #(
+  skr_select_core #(
       .BUDGET_EN(BUDGET_EN)
   ) u_dut (
       .i_clk          (i_clk),

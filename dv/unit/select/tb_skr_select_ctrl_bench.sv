@@ -75,6 +75,7 @@ module tb_skr_select_ctrl_bench (
   row_count_t ref_base = '0;  // stripe of the keypoints inside
   bit ref_open = 0;  // a keypoint of that stripe was taken and its stripe end not given
   row_count_t reset_first_row;
+  row_count_t newest_seen;  // the stored row that the unit took at the last edge
   row_count_t next_base;  // stripe after the one inside
   int takes = 0;
   int stripe_ends = 0;
@@ -94,7 +95,7 @@ module tb_skr_select_ctrl_bench (
   // whole stripe once its last row is stored. A row is done when it has been
   // detected and lies above the oldest unresolved candidate of the stripe.
   function automatic int stored_rows();
-    return int'(signed'(row_count_t'(newest_row - ref_base)));
+    return int'(signed'(row_count_t'(newest_seen - ref_base)));
   endfunction
 
   function automatic bit oldest_here();
@@ -109,11 +110,13 @@ module tb_skr_select_ctrl_bench (
     detected = (stored_rows() >= last) ? last : stored_rows() - DETECT_LAG;
     if (detected < -1) detected = -1;
     resolved = (oldest_here() && oldest_y_valid) ? int'(oldest_y) - 1 : last;
+    if (acc_valid && (acc_first_row == ref_base)) resolved = int'(acc_y) - 1;
     return (resolved < detected) ? resolved : detected;
   endfunction
 
   function automatic bit want_stripe_end();
-    return ref_open && (stored_rows() >= int'(frame_h) - 1) && !oldest_here();
+    return ref_open && (stored_rows() >= int'(frame_h) - 1) && !oldest_here()
+        && !(acc_valid && (acc_first_row == ref_base));
   endfunction
 
   function automatic bit want_allow();
@@ -200,6 +203,7 @@ module tb_skr_select_ctrl_bench (
       end else if (want_stripe_end()) begin
         ref_open = 0;
       end
+      newest_seen = newest_row;
     end
   end
 
@@ -250,6 +254,7 @@ module tb_skr_select_ctrl_bench (
     wait (i_rst_n === 1'b1);
     @(negedge i_clk);
     reset_first_row = first_row;
+    newest_seen = newest_row;
     ref_base = reset_first_row;
     running = 1;
     for (int index = 0; index < CASES; index++) run_case(index % 2 == 1);
