@@ -36,7 +36,9 @@ Units and folders
    * - ``rtl/arith``
      - ``skr_cordic_vector``, ``skr_cordic_rotate``, ``skr_rsqrt``
    * - ``rtl/select``
-     - ``skr_select`` (tile cap and budget)
+     - ``skr_select`` (selector unit: candidate rows, control, waiting
+       results, core and output register), ``skr_select_core`` (tile cap and
+       budget)
    * - ``rtl/window``
      - ``skr_window`` (window memory)
    * - ``rtl/orient``
@@ -47,7 +49,8 @@ Units and folders
      - ``skr_seq`` (passes and stripes), ``skr_regs`` (APB4 register file
        and counters), ``skr_cfg_ranges`` (byte ranges for the start
        checks), ``skr_freeze``, ``skr_cand_rows`` (stripe bases and
-       rows of queued candidates), ``skr_kp_queue``, ``skr_select_ctrl``,
+       rows of queued candidates, inside ``skr_select``), ``skr_kp_queue``,
+       ``skr_select_ctrl`` (inside ``skr_select``),
        ``skr_row_retain`` (the window's retention row), ``skr_kp_record``
        (header-only records), ``skr_kp_count`` (accepted keypoints inside
        the keypoint path)
@@ -348,8 +351,9 @@ one.
 Keypoint path
 -------------
 
-The refiner hands accepted keypoints (``keypoint_t``) to the keypoint queue
-and from there, in detection order, to the orientation unit. The
+The refiner hands its results to the selector, which passes the kept
+keypoints (``keypoint_t``) to the keypoint queue and from there, in
+detection order, to the orientation unit. The
 orientation unit hands one ``ori_job_t`` per peak, in ascending bin order,
 to the descriptor unit, which builds the record. In the build without the
 descriptor the orientation job goes straight to the header-only formatter ``skr_kp_record``.
@@ -434,7 +438,7 @@ search, which keeps the responses that cannot be refused safe under any
 output stall. It emits one job per peak and pulses ``o_drop_no_peak`` for a
 keypoint without one.
 
-``skr_select`` takes accepted keypoints in detection order and decides
+``skr_select_core`` takes accepted keypoints in detection order and decides
 before the keypoint queue, so the queue holds kept keypoints only. With the
 budget off it keeps the first 16 of each tile and releases them four clocks
 later. With the budget N on it keeps at most N keypoints a tile for up to
@@ -446,7 +450,7 @@ pass. ``i_rows_done`` covers the keypoints taken up to the same clock and
 must come to cover every row whose keypoints are all taken without waiting
 for a later keypoint. A stripe end is given at the end of every stripe and
 pass. ``BUDGET`` must hold while the selector is busy. While it is not idle,
-the selector gives on ``o_oldest_row`` the tile row of the oldest keypoint
+the core gives on ``o_oldest_row`` the tile row of the oldest keypoint
 it holds, searched from its output queue back to its first stage.
 
 ``skr_window`` stores G1, G2 and G3 of the running octave as 2x2 quads, one
@@ -474,24 +478,90 @@ The refiner, reciprocal, arithmetic units, the orientation unit, the
 descriptor unit, the window memory and the selector have testbenches of
 their own as well as the top-level tests.
 
-Inside ``skr_kp_path``, ``skr_cand_rows`` records the stripe's first stored row B at
-each candidate and carries it through the candidate queue and the refiner,
-and the keypoint queue stores it with each keypoint. The orientation unit,
-the descriptor and the selector each hold keypoints of one stripe at a
-time, so a keypoint of the next stripe waits until the unit is empty, which
-stalls only at stripe ends. With the budget off, ``skr_kp_queue`` applies
-the tile cap. With it on, ``skr_select`` sits in front of the queue, whose
-cap is off, and ``skr_select_ctrl`` gives it ``i_rows_done`` (the stored
-rows minus 8, or the whole stripe once its last row is stored, never past
-the oldest unresolved candidate) and one stripe end a stripe. The queue releases
-its head to the orientation unit once ``o_newest_row`` is at or above
-B + min(y + 34, H - 1). ``skr_row_retain`` gives the window's
-``i_oldest_row`` from the oldest unfinished item (a job in the descriptor or
-formatter, the orientation unit's head, the queue head, the first octave
-row of the selector's ``o_oldest_row``, the candidate in the refiner or at
-the queue head) as
-B + max(y - 34, 0), or the newest stored row less 48 when nothing is
-pending, and never below the newest row less 79, the lowest still stored.
+Inside ``skr_kp_path``, ``skr_cand_rows`` records the stripe's first stored
+row B at each candidate and carries it through the candidate queue and the
+refiner, and the keypoint queue stores it with each keypoint. The
+orientation unit, the descriptor and the selector core each hold keypoints
+of one stripe at a time, so a keypoint of the next stripe waits until the
+unit is empty, which stalls only at stripe ends.
+
+``skr_select`` is the selector unit. It holds ``skr_cand_rows``,
+``skr_select_ctrl``, a two-entry queue of waiting results, the core
+``skr_select_core`` and an output register:
+
+- Every refiner result is taken while the waiting queue has room, so
+  ``o_res_ready`` comes from its count. Accepted keypoints wait there with
+  B, and other outcomes end there.
+- The control lets the head of the waiting queue into the core when it
+  belongs to the stripe inside, or to the next stripe once the core is idle.
+- The control gives the core ``i_rows_done`` (the stored rows minus 8, or
+  the whole stripe once its last row is stored, never past a waiting
+  keypoint or the oldest unresolved candidate) and one stripe end a stripe.
+  The stored row and the row of the candidate queue head are registered
+  first, so the completed rows depend on registers only and trail the
+  stored rows by one more clock.
+- The core caps each tile with the budget off and keeps N a tile with the
+  budget N. The keypoint queue's own cap is off in the engine.
+- Kept keypoints leave through an output register with B, one clock after
+  the core.
+
+The keypoint queue registers a kept keypoint for a clock before its FIFO
+and moves the FIFO head into an output register once ``o_newest_row`` is at
+or above B + min(y + 34, H - 1). A keypoint of another stripe moves only
+while the orientation unit is idle and the register is empty. A keypoint
+therefore reaches the FIFO one clock after its push and is released one
+clock after its row arrives, and the tile-cap drop pulse comes one clock
+after the push. Each entry carries its reserve row.
+
+``skr_row_retain`` gives the window's ``i_oldest_row`` from the oldest
+unfinished item (a job in the descriptor or formatter, the orientation
+unit's head, the keypoint queue, and the selector's reserve, which covers
+the output register, the core, the waiting queue and the candidate in the
+refiner or at the queue head) as B + max(y - 34, 0), or the newest stored
+row less 48 when nothing is pending, and never below the newest row less
+79, the lowest still stored. It registers every input before it compares,
+so the retention row trails the units by two clocks and the selector's part
+by three. Each stage is seen at least as late as the stage after it, so an
+item is never out of view while it moves on, and the row only stays lower
+for longer. The record unit's jobs are counted from the registered take
+and record pulses, and the stripe base of the jobs is taken with the job
+itself.
+
+Joining modules and their timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit port is timed against the neighbouring unit, so logic between
+two units belongs to one of them or starts and ends at registers. We chose
+per module as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - choice
+   * - ``skr_select_ctrl``
+     - inside ``skr_select``, timed by the selector's layout
+   * - ``skr_cand_rows``
+     - inside ``skr_select``, timed by the selector's layout
+   * - ``skr_row_retain``
+     - inputs registered before any logic, outputs from registers. The job
+       take loads the stripe base of the jobs directly, and the job allow
+       is registered and trails the jobs by two clocks.
+   * - ``skr_kp_path``
+     - wires between the units, with the exceptions below
+
+The allow matters only for the first job of a stripe, which the orientation
+unit gives many clocks after it took its keypoint. The assertion
+``a_allow_current`` checks it against the jobs of its own clock. Three
+kinds of gates remain in ``skr_kp_path``:
+
+- the job handshake between the orientation unit and the record unit, each
+  direction through one AND gate with the registered allow;
+- the counter events and idle flags to the top (``o_refined``,
+  ``o_oriented``, ``o_drop_tile_cap``, ``o_busy``, ``o_idle``);
+- the record-row FIFO, which is pushed by the job take and popped by the
+  record take.
+
 The front freeze has three requesters: the detector, the base writer and
 the window memory.
 
@@ -596,9 +666,10 @@ and checks at its end, for stopped and unstopped frames alike::
 Each unit testbench gives the flush in mid-traffic, checks that the unit
 is idle with empty queues in the next clock, and then checks the next
 traffic against its model. The selector control and the keypoint queue
-are flushed in mid-traffic in the selector's testbench. The candidate
-stripe bases, row retention and header formatter have no testbench of
-their own, so only the top-level stop tests flush them.
+are flushed in mid-traffic in the selector's testbench, and so are the
+candidate rows. The selector unit itself, the row retention and the header
+formatter have no testbench of their own, so only the top-level tests run
+them and only the top-level stop tests flush them.
 
 RAM wrappers
 ------------
@@ -683,7 +754,7 @@ These are the macros of the build with the descriptor and the budget, as
      - 3,302
    * - seq
      - keypoint queue
-     - 512 x 227
+     - 512 x 243
      - fakeregfile_128x64
      - 16
      - 4,403
@@ -755,7 +826,7 @@ under 1 kbit are left out.
    * - desc
      - header FIFO
      - 8 x 128
-   * - seq
+   * - select
      - candidate rows
      - 64 x 44, 64 x 16
    * - detect

@@ -187,7 +187,8 @@ are not in the build yet.
        read throughput with writes streaming
    * - ``test-select``
      - kept keypoints in order and both drop counts of the budget and
-       cap-only builds against a reference of the selection rule, with
+       cap-only builds of the selector core against a reference of the
+       selection rule, with
        ties, dense tiles, stalls and a flush in mid-stream. The selector
        control and the keypoint queue run beside them, each against a
        reference of its own rules in every clock (rows done, stripe end,
@@ -197,7 +198,8 @@ are not in the build yet.
        which a surviving tile count would cut short. The candidate rows
        run beside them too, against a reference of the candidates held
        from detection to result (stripe base, reserve, oldest candidate,
-       idle), with both lists filling and flushes in mid-traffic
+       idle), with both lists filling and flushes in mid-traffic. The
+       selector unit around these parts runs only in the top-level tests
    * - ``test-orient``, ``test-desc``
      - orientation jobs and whole records exactly against the model, with
        plateaus, flat frames, border keypoints, rotated lattices and every
