@@ -60,10 +60,12 @@ module skr_select_ctrl
   // COMPLETED ROWS
   // Every candidate of a row is detected once the window holds DETECT_LAG rows
   // more, and the whole stripe once it holds the last row. A detected candidate
-  // that is not yet at the queue head lies above that bound. The stored row is
-  // taken a clock late, so the completed rows depend on registers only, and an
-  // accepted keypoint that waits is older than every candidate.
+  // that is not yet at the queue head lies above that bound. The stored row and
+  // the frame height are taken a clock late, so the completed rows depend on
+  // registers only, and an accepted keypoint that waits is older than every
+  // candidate.
   row_count_t newest_r;
+  dim_t       frame_h_r;
   row_gap_t   stored;
   row_gap_t   last_row;
   logic       stored_all;
@@ -74,11 +76,12 @@ module skr_select_ctrl
   row_gap_t   done;
 
   always_ff @(posedge i_clk) begin
-    newest_r <= i_newest_row;
+    newest_r  <= i_newest_row;
+    frame_h_r <= i_frame_h;
   end
 
   assign stored = row_gap_t'(newest_r - first_row_r);
-  assign last_row = row_gap_t'(i_frame_h) - row_gap_t'(1);
+  assign last_row = row_gap_t'(frame_h_r) - row_gap_t'(1);
   assign stored_all = (stored >= last_row);
   assign oldest_here = i_oldest_valid && (i_oldest_first_row == first_row_r);
   assign waiting_here = i_acc_valid && (i_acc_first_row == first_row_r);

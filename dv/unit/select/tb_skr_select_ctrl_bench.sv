@@ -76,6 +76,7 @@ module tb_skr_select_ctrl_bench (
   bit ref_open = 0;  // a keypoint of that stripe was taken and its stripe end not given
   row_count_t reset_first_row;
   row_count_t newest_seen;  // the stored row that the unit took at the last edge
+  dim_t frame_h_seen;
   row_count_t next_base;  // stripe after the one inside
   int takes = 0;
   int stripe_ends = 0;
@@ -106,7 +107,7 @@ module tb_skr_select_ctrl_bench (
     int last;
     int detected;
     int resolved;
-    last = int'(frame_h) - 1;
+    last = int'(frame_h_seen) - 1;
     detected = (stored_rows() >= last) ? last : stored_rows() - DETECT_LAG;
     if (detected < -1) detected = -1;
     resolved = (oldest_here() && oldest_y_valid) ? int'(oldest_y) - 1 : last;
@@ -115,7 +116,7 @@ module tb_skr_select_ctrl_bench (
   endfunction
 
   function automatic bit want_stripe_end();
-    return ref_open && (stored_rows() >= int'(frame_h) - 1) && !oldest_here()
+    return ref_open && (stored_rows() >= int'(frame_h_seen) - 1) && !oldest_here()
         && !(acc_valid && (acc_first_row == ref_base));
   endfunction
 
@@ -203,7 +204,8 @@ module tb_skr_select_ctrl_bench (
       end else if (want_stripe_end()) begin
         ref_open = 0;
       end
-      newest_seen = newest_row;
+      newest_seen  = newest_row;
+      frame_h_seen = frame_h;
     end
   end
 
@@ -255,6 +257,7 @@ module tb_skr_select_ctrl_bench (
     @(negedge i_clk);
     reset_first_row = first_row;
     newest_seen = newest_row;
+    frame_h_seen = frame_h;
     ref_base = reset_first_row;
     running = 1;
     for (int index = 0; index < CASES; index++) run_case(index % 2 == 1);
