@@ -604,8 +604,9 @@ as soon as the previous one has left.
        dropped and counted
      - k-induction, depth 2, with the cap of 16 and a queue of 4
    * - ``skr_kp_queue``, bound
-     - never more than 3 x columns x cap keypoints queued, and a push never
-       finds the queue full
+     - never more than 3 x columns x cap keypoints held in the push
+       register, the FIFO and the output register together, and a push
+       never finds the queue full
      - k-induction, depth 2, with a cap of 1, stripes of 2 tile columns and
        64 rows, an 8-bit row counter and a queue of 8 (bound 6)
 
