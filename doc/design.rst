@@ -400,7 +400,11 @@ the clamp to the octave applied in the window memory). The four points of
 a request are the 2x2 group (i, j), (i + 1, j), (i, j + 1), (i + 1, j + 1)
 in that order. Responses return in request order and cannot be refused, so
 a requester issues only reads it has room for. The port serves descriptor
-requests first and orientation requests second.
+requests first and orientation requests second. Each ready comes from a
+flop. A request that cannot enter the read pipeline in the clock it is
+taken, because the bank stage waits or the other port goes first, waits in
+a two-entry queue of its port, and a request that meets an empty queue goes
+straight on, so a port that is not held takes a request every clock.
 
 Refiner and shared arithmetic
 -----------------------------
@@ -465,8 +469,9 @@ while they have keypoints inside, and copy it into their requests. Storing the p
 overwrites rows n - 80 and n - 79, so ``o_freeze_req`` is raised from a
 flop whenever one of the next four pairs the front can still deliver would
 overwrite a row at or after ``i_oldest_row``. A response leaves 11 clocks
-after its request, plus a clock for each clock the bank stage waits, and
-responses keep request order. A read held at the bank stage still reads the
+after its request, plus a clock for each clock that the request waits in
+its port's queue or at the bank stage, and responses keep request order.
+A read held at the bank stage still reads the
 banks it wanted and drops the data, which keeps the hold off the RAM
 address and enable paths.
 

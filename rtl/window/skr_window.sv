@@ -69,18 +69,80 @@ module skr_window
       .o_busy         (write_busy)
   );
 
+  // REQUEST QUEUES
+  // Each port's ready comes from a flop. A request that cannot go on in the clock it
+  // arrives, because the bank stage waits or the other port goes first, waits in a
+  // two-entry queue of its port, and an empty queue passes a request straight on.
+  localparam int unsigned NUM_PORTS = 2;
+  localparam int unsigned REQ_DEPTH = 2;
+  localparam int unsigned REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
+
+  logic                                      hold;
+  logic                                      req_valid;
+  logic                                      req_port;
+  win_req_t                                  req;
+  logic     [NUM_PORTS-1:0]                  port_valid;
+  win_req_t [NUM_PORTS-1:0]                  port_req;
+  logic     [NUM_PORTS-1:0]                  port_ready_r;
+  logic     [NUM_PORTS-1:0]                  port_take;
+  logic     [NUM_PORTS-1:0]                  head_valid;
+  win_req_t [NUM_PORTS-1:0]                  head;
+  logic     [NUM_PORTS-1:0]                  served;
+  logic     [NUM_PORTS-1:0]                  pending_empty;
+  logic     [NUM_PORTS-1:0]                  pending_push;
+  logic     [NUM_PORTS-1:0]                  pending_pop;
+  logic     [NUM_PORTS-1:0][REQ_COUNT_W-1:0] pending_count;
+  logic     [NUM_PORTS-1:0][REQ_COUNT_W-1:0] pending_next;
+
+  assign port_valid[PORT_DESC] = i_desc_valid;
+  assign port_valid[PORT_ORI]  = i_ori_valid;
+  assign port_req[PORT_DESC]   = i_desc_req;
+  assign port_req[PORT_ORI]    = i_ori_req;
+  assign o_desc_ready          = port_ready_r[PORT_DESC];
+  assign o_ori_ready           = port_ready_r[PORT_ORI];
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    win_req_t pending_head;
+
+    assign port_take[port] = port_valid[port] && port_ready_r[port];
+    assign head_valid[port] = !pending_empty[port] || port_take[port];
+    assign head[port] = pending_empty[port] ? port_req[port] : pending_head;
+    assign pending_push[port] = port_take[port] && !(pending_empty[port] && served[port]);
+    assign pending_pop[port] = served[port] && !pending_empty[port];
+    assign pending_next[port] = pending_count[port] + REQ_COUNT_W'(pending_push[port]) -
+        REQ_COUNT_W'(pending_pop[port]);
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    skr_fifo #(
+        .DEPTH(REQ_DEPTH),
+        .WIDTH($bits(win_req_t))
+    ) u_pending (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_flush(i_flush),
+        .i_push (pending_push[port]),
+        .i_data (port_req[port]),
+        .o_full (),
+        .i_pop  (pending_pop[port]),
+        .o_data (pending_head),
+        .o_empty(pending_empty[port]),
+        .o_count(pending_count[port])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) port_ready_r[port] <= 1'b1;
+      else port_ready_r[port] <= pending_next[port] < REQ_COUNT_W'(REQ_DEPTH);
+    end
+  end
+
   // PORT ARBITRATION
   // The descriptor port goes first. Both wait while the bank stage waits.
-  logic     hold;
-  logic     req_valid;
-  logic     req_port;
-  win_req_t req;
-
-  assign o_desc_ready = !hold;
-  assign o_ori_ready = !hold && !i_desc_valid;
-  assign req_valid = !hold && (i_desc_valid || i_ori_valid);
-  assign req_port = i_desc_valid ? PORT_DESC : PORT_ORI;
-  assign req = i_desc_valid ? i_desc_req : i_ori_req;
+  assign req_valid = !hold && (|head_valid);
+  assign req_port = head_valid[PORT_DESC] ? PORT_DESC : PORT_ORI;
+  assign req = head_valid[PORT_DESC] ? head[PORT_DESC] : head[PORT_ORI];
+  assign served[PORT_DESC] = req_valid && (req_port == PORT_DESC);
+  assign served[PORT_ORI] = req_valid && (req_port == PORT_ORI);
 
   // READ ADDRESSING
   logic                                bank_valid;
@@ -242,7 +304,8 @@ module skr_window
   assign o_desc_rsp = rsp;
   assign o_ori_rsp = rsp;
 
-  assign o_idle = (&queue_empty) && !write_busy && !read_busy && !data_valid_r && !interp_busy;
+  assign o_idle = (&queue_empty) && (&pending_empty) && !write_busy && !read_busy &&
+      !data_valid_r && !interp_busy;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
