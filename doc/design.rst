@@ -465,7 +465,10 @@ in the banks, and a requester may read rows up to it. A requester marks
 each keypoint with B when it is detected and gives B in every request,
 because rows of two or three stripes can sit in the window together. The
 orientation and descriptor units take B on ``i_first_row``, which must hold
-while they have keypoints inside, and copy it into their requests. Storing the pair that holds row n
+while they have keypoints inside. The orientation unit registers it when a
+keypoint's reads start and the descriptor unit with each request, so B
+never passes from the input to a request port in the same clock.
+Storing the pair that holds row n
 overwrites rows n - 80 and n - 79, so ``o_freeze_req`` is raised from a
 flop whenever one of the next four pairs the front can still deliver would
 overwrite a row at or after ``i_oldest_row``. A response leaves 11 clocks

@@ -101,19 +101,20 @@ module skr_orient_issue
   end
 
   // REQUESTS
-  logic           issuing_r;
-  group_t         column_r;
-  group_t         row_r;
-  lattice_t       row_x0_r;
-  lattice_t       row_x1_r;
-  lattice_t       px0_r;
-  lattice_t       px1_r;
-  lattice_t       py0_r;
-  lattice_t       py1_r;
-  lattice_t       step_issue_r;
-  logic     [1:0] level_r;
-  logic           fire;
-  logic           last_fire;
+  logic              issuing_r;
+  group_t            column_r;
+  group_t            row_r;
+  lattice_t          row_x0_r;
+  lattice_t          row_x1_r;
+  lattice_t          px0_r;
+  lattice_t          px1_r;
+  lattice_t          py0_r;
+  lattice_t          py1_r;
+  lattice_t          step_issue_r;
+  logic        [1:0] level_r;
+  stored_row_t       first_row_r;
+  logic              fire;
+  logic              last_fire;
 
   assign fire = issuing_r && i_win_ready;
   assign last_fire = fire && (column_r == LAST_GROUP) && (row_r == LAST_GROUP);
@@ -157,6 +158,7 @@ module skr_orient_issue
       py1_r        <= start_y1_r;
       step_issue_r <= step_r;
       level_r      <= start_level_r;
+      first_row_r  <= i_first_row;
     end else if (fire) begin
       if (column_r == LAST_GROUP) begin
         px0_r <= row_x0_r;
@@ -172,7 +174,7 @@ module skr_orient_issue
 
   // Points (i, j), (i + 1, j), (i, j + 1), (i + 1, j + 1)
   assign o_win_valid         = issuing_r;
-  assign o_win_req.first_row = i_first_row;
+  assign o_win_req.first_row = first_row_r;
   assign o_win_req.level     = level_r;
   assign o_win_req.px[0]     = px0_r;
   assign o_win_req.px[1]     = px1_r;
