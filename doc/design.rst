@@ -406,6 +406,11 @@ taken, because the bank stage waits or the other port goes first, waits in
 a two-entry queue of its port, and a request that meets an empty queue goes
 straight on, so a port that is not held takes a request every clock.
 
+In the build without the descriptor, ``skr_kp_record`` registers each
+header and takes a job while its skid register is empty. A job taken while
+the record stalls waits there, so the job ready does not follow
+``i_rec_ready`` in the same clock.
+
 Refiner and shared arithmetic
 -----------------------------
 

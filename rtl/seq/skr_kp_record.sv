@@ -15,12 +15,16 @@ module skr_kp_record
 );
 
   logic     valid_r;
+  logic     skid_valid_r;
   logic     take;
+  logic     out_free;
   rec_hdr_t hdr_nxt;
   rec_hdr_t hdr_r;
+  rec_hdr_t skid_hdr_r;
 
-  assign o_job_ready = !valid_r || i_rec_ready;
+  assign o_job_ready = !skid_valid_r;
   assign take = i_job_valid && o_job_ready;
+  assign out_free = !valid_r || i_rec_ready;
 
   // HEADER FIELDS
   always_comb begin
@@ -38,20 +42,30 @@ module skr_kp_record
     hdr_nxt.flags[FLAG_NO_DESC]   = 1'b1;
   end
 
-  // OUTPUT REGISTER
+  // OUTPUT AND SKID REGISTERS
+  // The job ready comes from the skid flag alone, so a job taken while the record
+  // stalls waits in the skid register.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) valid_r <= 1'b0;
-    else if (o_job_ready) valid_r <= i_job_valid;
+    if (!i_rst_n || i_flush) begin
+      valid_r      <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else if (out_free) begin
+      valid_r      <= skid_valid_r || take;
+      skid_valid_r <= 1'b0;
+    end else if (take) begin
+      skid_valid_r <= 1'b1;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (take) hdr_r <= hdr_nxt;
+    if (out_free && (skid_valid_r || take)) hdr_r <= skid_valid_r ? skid_hdr_r : hdr_nxt;
+    if (take && !out_free) skid_hdr_r <= hdr_nxt;
   end
 
   assign o_rec_valid = valid_r;
   assign o_rec.hdr = hdr_r;
   assign o_rec.desc = '0;
-  assign o_idle = !valid_r;
+  assign o_idle = !valid_r && !skid_valid_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
