@@ -476,7 +476,10 @@ never passes from the input to a request port in the same clock.
 Storing the pair that holds row n
 overwrites rows n - 80 and n - 79, so ``o_freeze_req`` is raised from a
 flop whenever one of the next four pairs the front can still deliver would
-overwrite a row at or after ``i_oldest_row``. A response leaves 11 clocks
+overwrite a row at or after ``i_oldest_row``. The window memory registers
+``i_oldest_row`` at its port, which keeps a row one clock longer. Its
+``o_idle`` comes from a flop and rises one clock after the last work
+leaves. A response leaves 11 clocks
 after its request, plus a clock for each clock that the request waits in
 its port's queue or at the bank stage, and responses keep request order.
 A read held at the bank stage still reads the

@@ -31,6 +31,17 @@ module skr_window
   localparam logic PORT_DESC = 1'b0;
   localparam logic PORT_ORI = 1'b1;
 
+  // RETENTION ROW
+  // The oldest needed row is registered at the port, which keeps rows a clock longer and
+  // leaves the freeze compare a whole clock. Taken straight to the compare, the input
+  // could not be padded for hold without failing setup.
+  row_count_t oldest_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) oldest_row_r <= '0;
+    else oldest_row_r <= i_oldest_row;
+  end
+
   // INTAKE
   logic        quad_valid;
   bank_t       quad_bank;
@@ -52,7 +63,7 @@ module skr_window
       .i_frame_h      (i_frame_h),
       .i_g_valid      (i_g_valid),
       .i_g            (i_g),
-      .i_oldest_row   (i_oldest_row),
+      .i_oldest_row   (oldest_row_r),
       .i_drained      (drained),
       .o_quad_valid   (quad_valid),
       .o_quad_bank    (quad_bank),
@@ -304,8 +315,23 @@ module skr_window
   assign o_desc_rsp = rsp;
   assign o_ori_rsp = rsp;
 
-  assign o_idle = (&queue_empty) && (&pending_empty) && !write_busy && !read_busy &&
+  // IDLE
+  // The flag is registered, so it rises a clock after the last work leaves. Nothing starts
+  // inside without a taken request or pair, so it falls in the same clock as before.
+  logic idle_now;
+  logic intake;
+  logic idle_r;
+
+  assign idle_now = (&queue_empty) && (&pending_empty) && !write_busy && !read_busy &&
       !data_valid_r && !interp_busy;
+  assign intake = (|port_take) || (i_g_valid && !i_freeze);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) idle_r <= 1'b1;
+    else idle_r <= idle_now && !intake;
+  end
+
+  assign o_idle = idle_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -349,6 +375,10 @@ module skr_window
   a_idle_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_idle |-> inflight_r == '0)
   else $error("skr_window: idle with reads inside");
+
+  a_idle_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_idle |-> idle_now)
+  else $error("skr_window: idle flag set while work is inside");
 `endif
 
 endmodule
