@@ -97,7 +97,7 @@ module skr_window
   logic     [NUM_PORTS-1:0]                  port_ready_r;
   logic     [NUM_PORTS-1:0]                  port_take;
   logic     [NUM_PORTS-1:0]                  head_valid;
-  win_req_t [NUM_PORTS-1:0]                  head;
+  win_req_t [NUM_PORTS-1:0]                  port_head;
   logic     [NUM_PORTS-1:0]                  served;
   logic     [NUM_PORTS-1:0]                  pending_empty;
   logic     [NUM_PORTS-1:0]                  pending_push;
@@ -117,7 +117,7 @@ module skr_window
 
     assign port_take[port] = port_valid[port] && port_ready_r[port];
     assign head_valid[port] = !pending_empty[port] || port_take[port];
-    assign head[port] = pending_empty[port] ? port_req[port] : pending_head;
+    assign port_head[port] = pending_empty[port] ? port_req[port] : pending_head;
     assign pending_push[port] = port_take[port] && !(pending_empty[port] && served[port]);
     assign pending_pop[port] = served[port] && !pending_empty[port];
     assign pending_next[port] = pending_count[port] + REQ_COUNT_W'(pending_push[port]) -
@@ -151,7 +151,7 @@ module skr_window
   // The descriptor port goes first. Both wait while the bank stage waits.
   assign req_valid = !hold && (|head_valid);
   assign req_port = head_valid[PORT_DESC] ? PORT_DESC : PORT_ORI;
-  assign req = head_valid[PORT_DESC] ? head[PORT_DESC] : head[PORT_ORI];
+  assign req = head_valid[PORT_DESC] ? port_head[PORT_DESC] : port_head[PORT_ORI];
   assign served[PORT_DESC] = req_valid && (req_port == PORT_DESC);
   assign served[PORT_ORI] = req_valid && (req_port == PORT_ORI);
 
