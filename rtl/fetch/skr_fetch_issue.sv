@@ -42,7 +42,9 @@ module skr_fetch_issue
   stripe_cmd_t cmd_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign o_cmd_ready = i_stop || (!prep_col_r && !prep_byte_r && !stripe_r && !i_plan_full);
+  // Ready comes from registered state alone. A command offered with the stop is
+  // not taken, and the sequencer withdraws it in the next clock.
+  assign o_cmd_ready = !prep_col_r && !prep_byte_r && !stripe_r && !i_plan_full;
   assign accept = i_cmd_valid && o_cmd_ready && !i_stop;
 
   always_ff @(posedge i_clk) begin
