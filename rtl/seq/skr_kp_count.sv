@@ -10,7 +10,7 @@ module skr_kp_count #(
     input  logic               i_drop_tile_cap,
     input  logic               i_drop_budget,
     input  logic               i_drop_no_peak,
-    output logic [COUNT_W-1:0] o_stop_drops      // zero outside the flush clock
+    output logic [COUNT_W-1:0] o_stop_drops      // zero but in the clock after a flush
 );
 
   localparam int unsigned EXIT_W = 3;
@@ -30,8 +30,15 @@ module skr_kp_count #(
   end
 
   // Events in the flush clock itself are counted before the count clears, since
-  // the counters take them as well.
-  assign o_stop_drops = i_flush ? inside_nxt : '0;
+  // the counters take them as well. The drops leave a clock after the flush.
+  logic [COUNT_W-1:0] stop_drops_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) stop_drops_r <= '0;
+    else stop_drops_r <= i_flush ? inside_nxt : '0;
+  end
+
+  assign o_stop_drops = stop_drops_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
