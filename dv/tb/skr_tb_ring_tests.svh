@@ -554,11 +554,12 @@ task automatic test_ring_rd_visible();
   check_clean_end(count);
 endtask
 
-// A CONTRAST write one clock before, in and one clock after the clock a
-// frame begins. A staged write at edge W and the START right behind it at
-// W + 2 hold the begin to the clock of edge W + 5 by the settle rule, so
-// only the write one clock before that reaches the frame. Every write stays
-// in the staging copy for the next frame.
+// A CONTRAST write two clocks and one clock before, in and one clock after
+// the clock a frame begins. A staged write at edge W and the START right
+// behind it at W + 2 hold the begin to the clock of edge W + 7 by the settle
+// rule. A staged write lands a clock after its access, so only the write two
+// clocks before that reaches the frame. Every write stays in the staging copy
+// for the next frame.
 localparam logic [31:0] BEGIN_OLD_CONTRAST = 32'h28F;
 localparam logic [31:0] BEGIN_NEW_CONTRAST = 32'h800;
 
@@ -571,7 +572,7 @@ endtask
 
 // One frame with the CONTRAST write at the begin edge plus offset.
 task automatic begin_with_write(input int offset);
-  logic [31:0] used = offset < 0 ? BEGIN_NEW_CONTRAST : BEGIN_OLD_CONTRAST;
+  logic [31:0] used = offset < -1 ? BEGIN_NEW_CONTRAST : BEGIN_OLD_CONTRAST;
   longint settle_edge, begin_edge;
   int count;
   int unsigned tickets[3];
@@ -593,7 +594,7 @@ task automatic begin_with_write(input int offset);
 
   @(negedge clk);
   settle_edge = cycle + 6;
-  begin_edge = settle_edge + 5;
+  begin_edge = settle_edge + 7;
   tickets[0] = skr_tb_apb::post(APB_TIMED, 1, REG_EDGE_RATIO, staged_regs[int'(REG_EDGE_RATIO)],
                                 4'hF, int'(settle_edge));
   tickets[1] =
@@ -611,8 +612,8 @@ task automatic begin_with_write(input int offset);
   host_on = 1;
   wait_done(what);
 
-  // The write one clock before holds the begin four clocks longer.
-  if (offset < 0) begin_edge = begin_edge + offset + 5;
+  // The write two clocks before holds the begin five clocks longer.
+  if (offset < -1) begin_edge = begin_edge + offset + 7;
   check(ar_log.size() > 0, {what, ": the frame read its input"});
   if (ar_log.size() > 0)
     $display(
@@ -661,4 +662,5 @@ task automatic test_meet_begin();
 
   begin_with_write(1);
   begin_with_write(-1);
+  begin_with_write(-2);
 endtask

@@ -71,11 +71,49 @@ module skr_regs
     return merged;
   endfunction
 
-  // ACCESS DECODE
-  logic [APB_ADDR_W-1:0] word_addr;
+  // STAGED WRITE PIPELINE
+  // A write to a staged register or coefficient lands a clock after its access
+  // phase, so the settled flag can fall in the clock before the staged copy
+  // changes. APB leaves a clock between two access phases, and the decode
+  // below takes the held address in that clock.
   logic access;
   logic wr_access;
   logic rd_access;
+  logic in_staged;
+  logic staged_write;
+  logic [APB_ADDR_W-1:0] staged_addr_r;
+  logic [31:0] staged_data_r;
+  logic [3:0] staged_strb_r;
+  logic [APB_ADDR_W-1:0] addr;
+  logic [31:0] wdata;
+  logic [3:0] wstrb;
+
+  assign access = i_psel && i_penable;
+  assign wr_access = access && i_pwrite;
+  assign rd_access = access && !i_pwrite;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      staged_write  <= 1'b0;
+      staged_addr_r <= '0;
+      staged_data_r <= '0;
+      staged_strb_r <= '0;
+    end else begin
+      staged_write <= wr_access && in_staged;
+      if (wr_access && in_staged) begin
+        staged_addr_r <= i_paddr;
+        staged_data_r <= i_pwdata;
+        staged_strb_r <= i_pstrb;
+      end
+    end
+  end
+
+  assign addr  = staged_write ? staged_addr_r : i_paddr;
+  assign wdata = staged_write ? staged_data_r : i_pwdata;
+  assign wstrb = staged_write ? staged_strb_r : i_pstrb;
+
+  // ACCESS DECODE
+  logic [APB_ADDR_W-1:0] word_addr;
   logic in_base;
   logic [1:0] base_octave;  // octave - 1
   logic [1:0] base_reg;
@@ -86,26 +124,22 @@ module skr_regs
   logic [SCALE_W-1:0] coef_scale;
   logic [TAP_W-1:0] coef_tap;
   logic mapped;
-  logic in_staged;
 
-  assign word_addr = {i_paddr[APB_ADDR_W-1:WORD_LSB], WORD_LSB'(0)};
-  assign access = i_psel && i_penable;
-  assign wr_access = access && i_pwrite;
-  assign rd_access = access && !i_pwrite;
+  assign word_addr = {addr[APB_ADDR_W-1:WORD_LSB], WORD_LSB'(0)};
 
-  assign base_octave = i_paddr[5:4];
-  assign base_reg = i_paddr[3:2];
-  assign in_base = (i_paddr[APB_ADDR_W-1:6] == REG_BASE1_ADDR_LO[APB_ADDR_W-1:6]) &&
+  assign base_octave = addr[5:4];
+  assign base_reg = addr[3:2];
+  assign in_base = (addr[APB_ADDR_W-1:6] == REG_BASE1_ADDR_LO[APB_ADDR_W-1:6]) &&
       (32'(base_octave) < MAX_OCTAVES - 1) && (32'(base_reg) < BASE_REGS);
 
-  assign counter_sel = i_paddr[7:2];
-  assign in_counter = (i_paddr[APB_ADDR_W-1:8] == REG_CNT_CANDIDATES[APB_ADDR_W-1:8]) &&
+  assign counter_sel = addr[7:2];
+  assign in_counter = (addr[APB_ADDR_W-1:8] == REG_CNT_CANDIDATES[APB_ADDR_W-1:8]) &&
       (32'(counter_sel) < NUM_COUNTERS);
 
-  assign coef_bank = i_paddr[9];
-  assign coef_scale = i_paddr[8:6];
-  assign coef_tap = i_paddr[5:2];
-  assign in_coef = (i_paddr[APB_ADDR_W-1:10] == REG_COEF[APB_ADDR_W-1:10]) &&
+  assign coef_bank = addr[9];
+  assign coef_scale = addr[8:6];
+  assign coef_tap = addr[5:2];
+  assign in_coef = (addr[APB_ADDR_W-1:10] == REG_COEF[APB_ADDR_W-1:10]) &&
       (32'(coef_scale) < NUM_SCALES);
 
   always_comb begin
@@ -132,17 +166,31 @@ module skr_regs
 
   logic unused_byte_addr;
 
-  assign unused_byte_addr = ^i_paddr[WORD_LSB-1:0];
+  assign unused_byte_addr = ^addr[WORD_LSB-1:0];
   // PREADY follows the reset input, so an access in the clock after reset completes at once.
   assign o_pready = i_rst_n;
   assign o_pslverr = access && !mapped;
 
   // CONTROL
+  // Start and abort leave from flops, a clock after the access phase.
   logic ctrl_write;
+  logic start_r;
+  logic abort_r;
 
   assign ctrl_write = wr_access && (word_addr == REG_CTRL) && i_pstrb[0];
-  assign o_abort = ctrl_write && i_pwdata[CTRL_ABORT];
-  assign o_start = ctrl_write && i_pwdata[CTRL_START] && !i_pwdata[CTRL_ABORT];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_r <= 1'b0;
+      abort_r <= 1'b0;
+    end else begin
+      start_r <= ctrl_write && i_pwdata[CTRL_START] && !i_pwdata[CTRL_ABORT];
+      abort_r <= ctrl_write && i_pwdata[CTRL_ABORT];
+    end
+  end
+
+  assign o_start = start_r;
+  assign o_abort = abort_r;
 
   // STAGED SETTINGS
   frame_cfg_t staged_r;
@@ -192,14 +240,14 @@ module skr_regs
         endcase
       end
     endcase
-    merged = merge_bytes(old_value, i_pwdata, i_pstrb);
+    merged = merge_bytes(old_value, wdata, wstrb);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       staged_r      <= '0;
       format_high_r <= '0;
-    end else if (wr_access) begin
+    end else if (staged_write) begin
       case (word_addr)
         REG_IN_ADDR_LO: staged_r.in_addr[31:0] <= merged;
         REG_IN_ADDR_HI: staged_r.in_addr[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
@@ -244,19 +292,23 @@ module skr_regs
   // OVERLAP RANGES
   // Any write to a staged address holds off a frame begin for the settle
   // time, whatever its strobes, coefficients included.
+  logic ranges_settled;
+
   skr_cfg_ranges #(
       .DESC_EN(DESC_EN)
   ) u_ranges (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_staged      (staged_r),
-      .i_staged_write(wr_access && in_staged),
-      .o_settled     (o_staged_settled),
+      .i_staged_write(staged_write),
+      .o_settled     (ranges_settled),
       .o_stage_end   (o_stage_end),
       .o_ring_end    (o_ring_end),
       .o_in_end      (o_in_end),
       .o_base_end    (o_base_end)
   );
+
+  assign o_staged_settled = ranges_settled && !staged_write;
 
   // WORKING COPY
   frame_cfg_t cfg_r;
@@ -277,9 +329,9 @@ module skr_regs
       .i_bank     (coef_bank),
       .i_scale    (coef_scale),
       .i_tap      (coef_tap),
-      .i_wr_en    (wr_access && in_coef),
-      .i_wdata    (i_pwdata[COEF_W-1:0]),
-      .i_wstrb    (i_pstrb[2:0]),
+      .i_wr_en    (staged_write && in_coef),
+      .i_wdata    (wdata[COEF_W-1:0]),
+      .i_wstrb    (wstrb[2:0]),
       .o_rdata    (coef_rdata),
       .i_capture  (i_begin),
       .o_staged_ok(o_staged_kernels_ok),
@@ -389,7 +441,16 @@ module skr_regs
   assign o_irq = |(int_status_r & int_enable_r);
 
   // COUNTERS
+  // Every increment is registered first. The sequencer raises DONE a clock
+  // after the frame's last event, so every counter is final when INT_STATUS.DONE
+  // reads 1.
   logic [NUM_COUNTERS-1:0][31:0] count;
+  logic [NUM_COUNTERS-1:0][31:0] count_inc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) count_inc_r <= '0;
+    else count_inc_r <= i_count_inc;
+  end
 
   skr_counters #(
       .NUM  (NUM_COUNTERS),
@@ -398,7 +459,7 @@ module skr_regs
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(i_begin),
-      .i_inc  (i_count_inc),
+      .i_inc  (count_inc_r),
       .o_count(count)
   );
 
@@ -482,6 +543,10 @@ module skr_regs
   a_irq_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(int_status_r & int_enable_r))
   else $error("skr_regs: interrupt does not follow the enabled status");
+
+  a_staged_write_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) staged_write |-> !access)
+  else $error("skr_regs: access phase in the clock a staged write lands");
 
   a_no_start_with_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_start && o_abort))

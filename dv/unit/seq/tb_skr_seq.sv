@@ -396,7 +396,10 @@ module tb_skr_seq;
   bit overrun_plan;
   bit overrun_given;
   int ready_mode;
+  logic stage_full_last;
+  logic settled_last;
   longint staged_change;  // first clock that sees the latest staged value
+  frame_cfg_t staged_ahead;  // staged value of the next clock
 
   // UNIT MODEL STATE
   longint bus_busy_until;
@@ -430,8 +433,8 @@ module tb_skr_seq;
     handshake = cmd_valid && cmd_ready;
     cause = '0;
     cause[ERR_ABORTED] = abort;
-    if (err_set[ERR_STAGE_FULL] !== stage_full)
-      fail("the staging full flag did not pass to o_err_set");
+    if (err_set[ERR_STAGE_FULL] !== stage_full_last)
+      fail("the staging full flag did not pass to o_err_set a clock later");
     if (stage_full) begin
       current.allowed[ERR_STAGE_FULL] = 1'b1;
       closing.allowed[ERR_STAGE_FULL] = 1'b1;
@@ -490,7 +493,7 @@ module tb_skr_seq;
     if (in_frame && now == begin_clock + 1 && clear_seen != int'(clear_expected))
       fail($sformatf("o_ring_clear pulsed %0d times, expected %0d", clear_seen, clear_expected));
     if (refuse) fail("o_refuse for a legal start");
-    if ((frame_begin || refuse) && !staged_settled)
+    if ((frame_begin || refuse) && !settled_last)
       fail("start decided while a staged write was settling");
 
     // Stripe commands
@@ -707,12 +710,15 @@ module tb_skr_seq;
     else if ((err_set & ERROR_SOURCES) != '0)
       fail($sformatf("error bits %b with no frame running", err_set));
     if (closing_open && now > closing_until) close_frame();
+    stage_full_last = stage_full;
+    settled_last = staged_settled;
   endtask
 
-  // A pending start that the ring allows begins once no staged write is settling.
+  // A pending start that the ring allows is decided once no staged write is
+  // settling, and begins in the clock after that decision.
   function automatic longint earliest_begin(longint ready);
     longint settled_from;
-    settled_from = staged_change + CFG_SETTLE_CLOCKS;
+    settled_from = staged_change + CFG_SETTLE_CLOCKS + 1;
     return ready > settled_from ? ready : settled_from;
   endfunction
 
@@ -733,7 +739,7 @@ module tb_skr_seq;
     frame_cfg_t next_staged;
     ranges_t ranges;
     handshake   = cmd_valid && cmd_ready;
-    next_staged = staged;
+    next_staged = staged_ahead;
     start_next  = 1'b0;
     start <= 1'b0;
     abort <= 1'b0;
@@ -748,7 +754,7 @@ module tb_skr_seq;
         gap = random_range(2, 6);
       end else begin
         // Some starts reuse settings written long before, so they begin at once.
-        if (frames_begun == 0 || chance(70)) next_staged = random_cfg(staged);
+        if (frames_begun == 0 || chance(70)) next_staged = random_cfg(staged_ahead);
         index = 16'(random_range(0, 1));
         rd_index <= index;
         wr_index <= index;
@@ -760,12 +766,12 @@ module tb_skr_seq;
     end
 
     if (pending_idle && !start_next && chance(15)) begin
-      next_staged = random_cfg(staged);
+      next_staged = random_cfg(staged_ahead);
       late_writes++;
     end
 
     if (in_frame) begin
-      if (chance(2)) next_staged = random_cfg(staged);
+      if (chance(2)) next_staged = random_cfg(staged_ahead);
 
       if (held_plan && !held_given && cmd_index >= held_after && frame_safe()) begin
         start <= 1'b1;
@@ -803,12 +809,15 @@ module tb_skr_seq;
     end
 
     // Staged settings and their ranges
-    // Ends are poisoned while a write settles, so a start decided too early fails the overlap checks.
-    if (next_staged != staged) staged_change = now + 1;
-    staged <= next_staged;
-    ranges = ranges_of(next_staged);
-    staged_settled <= (now + 1 >= staged_change + CFG_SETTLE_CLOCKS);
-    if (now + 1 >= staged_change + CFG_SETTLE_CLOCKS) begin
+    // A staged write lands a clock after it is decided, as in the register
+    // file, and the settled flag is low in the clock before it lands. Ends are
+    // poisoned until the range pipeline has them, a clock before the settled
+    // flag, so a start decided too early fails the overlap checks.
+    if (staged_ahead != staged) staged_change = now + 1;
+    staged <= staged_ahead;
+    ranges = ranges_of(staged_ahead);
+    staged_settled <= (now + 1 >= staged_change + CFG_SETTLE_CLOCKS) && (next_staged == staged_ahead);
+    if (now + 1 >= staged_change + CFG_SETTLE_CLOCKS - 1) begin
       stage_end <= (AXI_ADDR_W + 1)'(ranges.stage_end);
       ring_end  <= (AXI_ADDR_W + 1)'(ranges.ring_end);
       in_end    <= (AXI_ADDR_W + 1)'(ranges.image_end[0]);
@@ -819,6 +828,7 @@ module tb_skr_seq;
       in_end    <= '1;
       for (int o = 1; o < MAX_OCTAVES; o++) base_end[o] <= '1;
     end
+    staged_ahead = next_staged;
 
     // Unit model
     if (handshake) begin
@@ -886,7 +896,10 @@ module tb_skr_seq;
     rd_error = 1'b0;
     wr_error = 1'b0;
     staged = '0;
+    staged_ahead = '0;
     staged_settled = 1'b1;
+    settled_last = 1'b1;
+    stage_full_last = 1'b0;
     staged_change = -100;
     stage_end = '0;
     ring_end = '0;
