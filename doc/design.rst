@@ -104,7 +104,8 @@ the AR and R signals (``o_axi_arvalid``, ``i_axi_arready``,
 ``o_axi_araddr``, ``o_axi_arlen``, ``i_axi_rvalid``, ``o_axi_rready``,
 ``i_axi_rid``, ``i_axi_rdata``, ``i_axi_rresp``, ``i_axi_rlast``);
 ``i_freeze``, ``o_pix_valid``, ``o_pix``. The constant AR fields are driven
-at the top.
+at the top. ``o_cmd_ready`` comes from registered state alone, and a command
+offered in a clock in which ``i_stop`` is high is not taken.
 
 Filter bank to detector
 -----------------------
@@ -323,8 +324,8 @@ Phases and ports
 The sequencer runs a merge phase after the staging phase of every pass,
 once the last stripe has ended and every unit and bus writer has been idle
 for four clocks. ``o_merge`` is high in the phase, and ``o_merge_phase``
-stays high from the merge start until the next pass or the end of the
-frame, stop path included. The next pass, or the end of the frame, follows
+stays high from the clock after the merge start until the next pass or the
+end of the frame, stop path included. The next pass, or the end of the frame, follows
 when the merge is no longer busy and every write has its response.
 
 Staging writes and ring writes never overlap in time, because the merge
@@ -512,6 +513,43 @@ the flush"), waits for every unit to be idle, and only then sends the
 rewind pulse to the ring writer and the merge, so records that reach the
 staging writer during the stop are counted.
 
+Every output of both units toward another unit comes from a flop, so their
+ports meet the unit budget of ``syn/skr_sift.sdc`` without exceptions. The
+register file sends ``start`` and ``abort`` in the clock after the access
+phase to ``CTRL``, and registers every counter increment once before its
+adder. The sequencer registers the result of the configuration check in
+every clock and decides a start on it, from the pending start or from
+``i_start`` of the same clock, so a start written to an idle engine sets
+``BUSY`` as early as before. The decision shows a clock later:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - what happens
+   * - ``S_IDLE``
+     - a start is decided (an abort in that clock cancels it)
+   * - ``S_BEGIN``
+     - ``o_begin`` (and ``o_ring_clear`` for a new ring), or ``o_refuse``
+       with ``o_cfg_code`` and no state change. The register file captures
+       the working copy at the end of this clock.
+   * - ``S_LOAD``
+     - ``o_pass_start``. The pass settings and the first stripe command are
+       loaded from the working copy, at the start of every pass.
+   * - ``S_STRIPES``
+     - ``o_cmd_valid`` from a flop. The next command is formed in the clock
+       its predecessor is taken, so one command can be taken every clock.
+
+``o_err_set``, ``o_stop``, ``o_stop_rewind``, ``o_merge_start``, ``o_done``
+and ``o_front_cycles_inc`` leave a clock after the event that sets them. The
+stop therefore reaches the units in the clock after its request, and a unit
+can still take a command or issue a burst in the clock of the request.
+``o_done`` rises in the first idle clock, together with the last counter
+increments of the frame, so ``INT_STATUS.DONE`` and the counters become
+final at the same edge. The settle count of a pass starts again in every
+state, and the clock of ``o_merge_start`` never counts as quiet, because the
+merge reads busy only from the clock after its start.
+
 The overlap checks (codes 14 to 16) compare byte ranges whose ends need
 products such as (H_o - 1) times a pitch and 41-bit sums, which do not fit
 the clock in front of the check. ``skr_cfg_ranges`` inside the register file
@@ -523,11 +561,16 @@ derives them from the staged registers in three pipelined clocks:
 - each end as its start plus its size, 41 bits wide so that no range wraps.
 
 The check compares these registered ends with the staged starts and does no
-arithmetic of its own. Any APB write to a staged address, coefficients
-included and whatever its strobes, drops ``settled`` for
-``CFG_SETTLE_CLOCKS`` clocks, and the sequencer decides a pending start only
-while it is high. The ends are ready one clock before it rises. We leave the
-pipeline without a reset. Cleared settings fail the width check whatever the
+arithmetic of its own. An APB write to a staged address, coefficients
+included, lands in the staged copy one clock after its access phase. The
+register file drops ``settled`` in the clock in which the write lands and
+for ``CFG_SETTLE_CLOCKS`` clocks after, whatever the strobes, and the
+sequencer decides a start only while ``settled`` is high. The ends are
+ready one clock before it rises, which the registered check needs, and no
+staged write can land between the decision and the capture at the begin
+pulse. APB leaves a clock without an access phase after every access, and
+the address decode takes the held address of a landing write in that
+clock. We leave the pipeline without a reset. Cleared settings fail the width check whatever the
 ends hold, and any write flushes the pipeline, so ``settled`` can be high
 from the first clock after reset.
 
@@ -585,8 +628,9 @@ from the same unit state as after reset.
 Accepted keypoints that have not yet left the keypoint path are counted by
 ``skr_kp_count`` in the top. The count rises with every accepted refiner
 result and falls with each first orientation job, tile-cap drop, budget
-drop and keypoint without a peak. In the flush clock the count, with the
-events of that clock, goes to ``CNT_DROP_KP_STOP`` and the count clears.
+drop and keypoint without a peak. The count, with the events of the flush
+clock, goes to ``CNT_DROP_KP_STOP`` from a flop in the clock after the
+flush, and the count clears.
 The assertion ``a_keypoints_counted`` sums the counter events of each frame
 and checks at its end, for stopped and unstopped frames alike::
 

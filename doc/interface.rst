@@ -446,10 +446,11 @@ Interrupt
 
 ``o_irq`` is the OR of ``INT_STATUS & INT_ENABLE``. The sources are:
 
-- ``DONE``: set in the clock the engine becomes idle at the end of a frame,
-  whether it ended normally, on an AXI error or by abort. The engine issues
-  no further AXI request after that clock unless a new frame begins. A held
-  start that begins at that moment does so in the next clock.
+- ``DONE``: set in the clock after the engine becomes idle at the end of a
+  frame, whether it ended normally, on an AXI error or by abort. Every
+  counter of the frame is final by then. The engine issues no further AXI
+  request after the frame ends unless a new frame begins. A held start that
+  begins at that moment does so in the clock in which ``DONE`` is set.
 - ``ERROR``: set in the clock any of ``ERR_INFO.CFG``, ``AXI_READ``,
   ``AXI_WRITE``, ``START_OVERRUN``, ``RD_INDEX`` or ``STAGE_FULL`` is set.
 - ``WATERMARK``: set in the clock after every clock in which the ring
@@ -460,11 +461,13 @@ Frame sequencing
 ----------------
 
 A start written while the engine is idle and no start is pending becomes the
-pending start. A pending start begins a frame in the first clock in which
-the engine is idle, the ring rule below allows it and no staged register
-was written in the last 4 clocks. The overlap checks (codes 14 to 16) use
-address ranges that the register file derives from the staged registers
-over those clocks. When a frame begins,
+pending start. It is decided in the first clock in which the engine is
+idle, the ring rule below allows it and no staged register was written in
+the last 5 clocks, and the frame begins in the next clock. A start written
+to an idle engine with settled registers is decided in the clock after its
+access phase, so ``BUSY`` reads 1 two clocks after that access. The overlap
+checks (codes 14 to 16) use address ranges that the register file derives
+from the staged registers over those clocks. When a frame begins,
 the staged registers are copied to the working copy and checked. A failed
 check refuses the start: ``ERR_INFO.CFG`` and ``INT_STATUS.ERROR`` are set,
 ``STATUS.CFG_CODE`` names the first failed check in the order of the table,
@@ -567,7 +570,9 @@ Abort and AXI errors
 --------------------
 
 An abort, or an SLVERR or DECERR response on R or B, starts the stop path.
-The engine issues no new burst, except the remaining bursts of a record
+The stop reaches the units two clocks after the abort's access phase or the
+error response, and a burst can still be issued before that. From then on
+the engine issues no new burst, except the remaining bursts of a record
 whose first burst was already issued (the bursts of one record are atomic,
 in the staging buffer as in the ring). The merge picks no record after the
 stop.
@@ -804,7 +809,7 @@ Requests that meet
      - ignored, ``START_OVERRUN`` and ``ERROR`` set
    * - start and abort in one write
      - acts as an abort alone
-   * - register write in the clock a frame begins
+   * - register write in the clock a frame begins or the clock before
      - a staged register keeps its new value for the next frame and the
        beginning frame captures the old one
    * - W1C of an ``INT_STATUS`` or ``ERR_INFO`` bit in the clock its source
@@ -835,6 +840,6 @@ Requests that meet
    * - the pass's last record is the one that exceeds the staging capacity
      - the pass has overflowed, with every record of the pass counted in
        ``CNT_DROP_STAGE`` and an empty merge phase
-   * - staged register write in the 4 clocks before a pending start could
-       begin
-     - the start waits until 4 clocks have passed without such a write
+   * - staged register write in the 5 clocks before a pending start could
+       be decided
+     - the start waits until 5 clocks have passed without such a write

@@ -301,10 +301,11 @@ are not in the build yet.
      - an abort between the two bursts of a record split at 4 KB, whose
        second burst must still go out
    * - ``meet_frame_begin``
-     - a ``CONTRAST`` write in the clock a frame begins, one clock before
-       and one clock after. A staged write and the ``START`` right behind
-       it fix the begin by the settle rule. The records show which value
-       the frame used (the new one only for the write one clock before),
+     - a ``CONTRAST`` write in the clock a frame begins, two clocks and one
+       clock before and one clock after. A staged write and the ``START``
+       right behind it fix the begin by the settle rule. The records show
+       which value the frame used (the new one only for the write two
+       clocks before),
        ``CONTRAST`` reads back the new value, and the frame after the
        write in the begin clock uses the new value
    * - ``meet_done_w1c``, ``meet_ring_rd``
