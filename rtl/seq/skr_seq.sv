@@ -290,18 +290,25 @@ module skr_seq
 
   // STRIPES
   // The command is a register. The next stripe is formed when the current one
-  // is taken, so a command can be taken in every clock.
+  // is taken, so a command can be taken in every clock. The stripe width is
+  // copied in S_LOAD, which keeps the input port out of the adders behind it.
   stripe_cmd_t cmd_r;
   logic cmd_valid_r;
   logic cmd_take;
   dim_t stripe_w;
+  dim_t stripe_w_r;
   dim_t next_x0;
   dim_t next_remaining;
 
   assign stripe_w = DIM_W'(i_cfg.stripe_w);
   assign cmd_take = cmd_valid_r && i_cmd_ready;
-  assign next_x0 = cmd_r.x0 + stripe_w;
+  assign next_x0 = cmd_r.x0 + stripe_w_r;
   assign next_remaining = frame_w_r - next_x0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) stripe_w_r <= '0;
+    else if (load) stripe_w_r <= stripe_w;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -328,8 +335,8 @@ module skr_seq
       cmd_r.last <= (octave_w <= stripe_w);
     end else if (cmd_take) begin
       cmd_r.x0 <= next_x0;
-      cmd_r.width <= (next_remaining <= stripe_w) ? next_remaining : stripe_w;
-      cmd_r.last <= (next_remaining <= stripe_w);
+      cmd_r.width <= (next_remaining <= stripe_w_r) ? next_remaining : stripe_w_r;
+      cmd_r.last <= (next_remaining <= stripe_w_r);
     end
   end
 
