@@ -530,9 +530,10 @@ every clock and decides a start on it, from the pending start or from
    * - ``S_IDLE``
      - a start is decided (an abort in that clock cancels it)
    * - ``S_BEGIN``
-     - ``o_begin`` (and ``o_ring_clear`` for a new ring), or ``o_refuse``
-       with ``o_cfg_code`` and no state change. The register file captures
-       the working copy at the end of this clock.
+     - ``o_begin``, and ``o_ring_clear`` for a new ring. The register file
+       captures the working copy at the end of this clock. A refused start
+       stays in ``S_IDLE`` and raises ``o_refuse`` with ``o_cfg_code`` in
+       the same clock instead.
    * - ``S_LOAD``
      - ``o_pass_start``. The pass settings and the first stripe command are
        loaded from the working copy, at the start of every pass.
