@@ -165,12 +165,14 @@ task automatic test_ring_full_merge();
   start_frame();
   host_on = 1;
 
-  // A drop counted while MERGE is set, seen on both sides of it.
+  // A drop counted while MERGE is set, seen on both sides of it. The wait
+  // outside the merge ends at DONE, so the frame's clock count is checked
+  // against the clock DONE rose in.
   first_seen = '1;
   while (irq !== 1'b1) begin
     reg_read(REG_STATUS, status);
     if (!status[STATUS_MERGE]) begin
-      repeat (20) @(posedge clk);
+      for (int wait_clock = 0; wait_clock < 20 && irq !== 1'b1; wait_clock++) @(posedge clk);
       continue;
     end
     reg_read(REG_CNT_DROP_RING_FULL, dropped);
