@@ -1032,8 +1032,11 @@ synthesis every clock is ideal. After it, an ideal ``unit_clk`` would leave
 every input to be padded for hold by the whole tree latency, so the
 neighbour's flops are taken to have this unit's own insertion delay, the
 largest for setup and the least for hold. ``syn/port_latency.tcl`` measures
-both over the clock pins of the flops and macros (the largest comes from
-WC, the least from BC) and then sets the port delays as follows:
+both over the clock pins of the flops (the largest comes from WC, the
+least from BC) and then sets the port delays as follows. RAM macros are
+left out, because a unit output leaves from a flop and a macro's clock pin
+can sit far earlier on the tree than any flop (38.7 ps against about 90 ps
+in the fetcher), which would pad every input for hold by the difference.
 
 - Each unit input is timed from the clock pin of the latest flop for setup
   and of the earliest flop for hold, given as a reference pin, so every

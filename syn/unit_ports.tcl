@@ -35,13 +35,20 @@ proc skr_direction {delays direction} {
 
 # INSERTION DELAY
 # arrival_max_rise is the largest over the corners (WC) and arrival_min_rise
-# the least (BC).
+# the least (BC). Only flops count. A unit port leaves from a flop of the
+# neighbour, and a RAM macro's clock pin can sit far earlier on the tree
+# than any flop, which would pad every input for hold by the difference.
 proc skr_insertion {} {
+  set memories [dict create]
+  foreach memory [get_cells -quiet -hierarchical -filter "is_memory"] {
+    dict set memories [get_full_name $memory] 1
+  }
   set latest_pin ""
   set earliest_pin ""
   set latest 0.0
   set earliest 1e30
   foreach pin [all_registers -clock_pins] {
+    if {[dict exists $memories [get_full_name [get_cells -of_objects $pin]]]} { continue }
     set late [get_property $pin arrival_max_rise]
     set early [get_property $pin arrival_min_rise]
     if {$late ne "" && $late > $latest} {
@@ -54,7 +61,7 @@ proc skr_insertion {} {
     }
   }
   if {$latest_pin eq "" || $earliest_pin eq ""} {
-    error "unit_ports.tcl: no clocked pin has an arrival"
+    error "unit_ports.tcl: no flop clock pin has an arrival"
   }
   return [list $latest_pin $latest $earliest_pin $earliest]
 }
