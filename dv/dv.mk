@@ -314,13 +314,14 @@ top-force:
 # Every top-level test draws its bus traffic, host pauses and APB fill from
 # its seed, and so does the random start state of every test outside
 # TOP_FOUR_STATE. No test is therefore run on one seed only: make regress
-# runs the list on seeds 1 to SEEDS in both simulators. REGRESS_TESTS can
-# narrow the list. Each run is a file TEST.SEED.result below
+# runs the list on seeds SEED_FIRST (1 unless given) to SEEDS in both
+# simulators. REGRESS_TESTS can narrow the list. Each run is a file TEST.SEED.result below
 # $(REGRESS_DIR), and the summary counts a run without one as failed.
 SEEDS ?= 20
 REGRESS_TESTS ?= $(TOP_TESTS)
 REGRESS_DIR := $(TOP_BUILD)/regress
-regress_seed_list = $(shell seq 1 $(1))
+SEED_FIRST ?= 1
+regress_seed_list = $(shell seq $(SEED_FIRST) $(1))
 regress_sim_results = $(foreach seed,$(1),$(2:%=$(REGRESS_DIR)/sim/%.$(seed).result))
 regress_verilator_results = $(foreach seed,$(1),$(2:%=$(REGRESS_DIR)/verilator/%.$(seed).result))
 regress_test = $(basename $(1))
@@ -340,7 +341,7 @@ regress_summary = passed=0; failed=0; \
 regress: $(foreach seed,$(call regress_seed_list,$(SEEDS)),\
   $(call regress_sim_results,$(seed),$(REGRESS_TESTS)) \
   $(call regress_verilator_results,$(seed),$(REGRESS_TESTS)))
-	@$(call regress_summary,$^,regress on seeds 1 to $(SEEDS))
+	@$(call regress_summary,$^,regress on seeds $(SEED_FIRST) to $(SEEDS))
 
 # The second seed of the checks.
 test-top-seed2: $(call regress_sim_results,2,$(TOP_TESTS))
