@@ -68,6 +68,11 @@ SKR_HOLD_MARGIN_skr_axi_wr_arb := 25
 # The merge's min tree missed hold at BC by 0.02 ps at 10 ps.
 SKR_HOLD_MARGIN_skr_merge := 15
 
+# At 10 ps the window memory missed hold at BC by 1.0 ps after routing, from
+# i_frame_w[1] into u_read.r2_x_r[25]. The extracted wires and the insertion
+# measured on them took about 11 ps off what the repair had left.
+SKR_HOLD_MARGIN_skr_window := 20
+
 export SETUP_SLACK_MARGIN ?= 0
 export HOLD_SLACK_MARGIN ?= $(or $(SKR_HOLD_MARGIN_$(DESIGN_NAME)),10)
 export TNS_END_PERCENT ?= 100
