@@ -13,7 +13,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --top fv_base_writer skr_pkg.sv skr_ram_pkg.sv skr_fifo.sv skr_base_writer.sv skr_wr_burst_props.sv skr_base_writer_props.sv fv_base_writer.sv
+read_slang -D SYNTHESIS -D FORMAL --top fv_base_writer skr_pkg.sv skr_ram_pkg.sv skr_fifo.sv skr_base_writer.sv skr_wr_burst_props.sv fv_axi_wr_env.sv fv_base_writer.sv
 prep -top fv_base_writer
 techmap t:$shiftx
 setundef -anyseq
@@ -24,5 +24,5 @@ setundef -anyseq
 ../../rtl/common/skr_fifo.sv
 ../../rtl/fetch/skr_base_writer.sv
 skr_wr_burst_props.sv
-skr_base_writer_props.sv
+fv_axi_wr_env.sv
 fv_base_writer.sv

@@ -28,56 +28,29 @@ module fv_axi_wr_arb
 
   localparam int unsigned PEND_W = $clog2(MAX_BURSTS + 2);
 
-  // RESET
-  logic init_r = 1'b1;
-
-  always_ff @(posedge i_clk) init_r <= 1'b0;
-
-  always_comb begin
-    if (init_r) assume (!i_rst_n);
-  end
-
   // WRITERS
-  logic                   base_aw_valid;
-  logic                   base_aw_ready;
-  addr_t                  base_aw_addr;
-  logic  [ AXI_LEN_W-1:0] base_aw_len;
-  logic                   base_w_valid;
-  logic                   base_w_ready;
-  logic  [AXI_DATA_W-1:0] base_w_data;
-  logic  [AXI_STRB_W-1:0] base_w_strb;
-  logic                   base_w_last;
-  logic                   base_b_valid;
-  logic                   base_b_error;
-  logic                   ring_aw_valid;
-  logic                   ring_aw_ready;
-  addr_t                  ring_aw_addr;
-  logic  [ AXI_LEN_W-1:0] ring_aw_len;
-  logic                   ring_w_valid;
-  logic                   ring_w_ready;
-  logic  [AXI_DATA_W-1:0] ring_w_data;
-  logic  [AXI_STRB_W-1:0] ring_w_strb;
-  logic                   ring_w_last;
-  logic                   ring_b_valid;
-  logic                   ring_b_error;
+  logic base_aw_ready;
+  logic base_w_ready;
+  logic base_w_last;
+  logic base_b_valid;
+  logic base_b_error;
+  logic ring_aw_ready;
+  logic ring_w_ready;
+  logic ring_w_last;
+  logic ring_b_valid;
+  logic ring_b_error;
 
   fv_wr_source u_base (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_aw_valid(i_base_aw_valid),
+      .i_aw_ready(base_aw_ready),
       .i_aw_addr (i_base_aw_addr),
       .i_aw_len  (i_base_aw_len),
       .i_w_valid (i_base_w_valid),
+      .i_w_ready (base_w_ready),
       .i_w_data  (i_base_w_data),
       .i_w_strb  (i_base_w_strb),
-      .o_aw_valid(base_aw_valid),
-      .i_aw_ready(base_aw_ready),
-      .o_aw_addr (base_aw_addr),
-      .o_aw_len  (base_aw_len),
-      .o_w_valid (base_w_valid),
-      .i_w_ready (base_w_ready),
-      .o_w_data  (base_w_data),
-      .o_w_strb  (base_w_strb),
       .o_w_last  (base_w_last)
   );
 
@@ -85,19 +58,13 @@ module fv_axi_wr_arb
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_aw_valid(i_ring_aw_valid),
+      .i_aw_ready(ring_aw_ready),
       .i_aw_addr (i_ring_aw_addr),
       .i_aw_len  (i_ring_aw_len),
       .i_w_valid (i_ring_w_valid),
+      .i_w_ready (ring_w_ready),
       .i_w_data  (i_ring_w_data),
       .i_w_strb  (i_ring_w_strb),
-      .o_aw_valid(ring_aw_valid),
-      .i_aw_ready(ring_aw_ready),
-      .o_aw_addr (ring_aw_addr),
-      .o_aw_len  (ring_aw_len),
-      .o_w_valid (ring_w_valid),
-      .i_w_ready (ring_w_ready),
-      .o_w_data  (ring_w_data),
-      .o_w_strb  (ring_w_strb),
       .o_w_last  (ring_w_last)
   );
 
@@ -116,25 +83,25 @@ module fv_axi_wr_arb
   ) u_arb (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_base_aw_valid(base_aw_valid),
+      .i_base_aw_valid(i_base_aw_valid),
       .o_base_aw_ready(base_aw_ready),
-      .i_base_aw_addr (base_aw_addr),
-      .i_base_aw_len  (base_aw_len),
-      .i_base_w_valid (base_w_valid),
+      .i_base_aw_addr (i_base_aw_addr),
+      .i_base_aw_len  (i_base_aw_len),
+      .i_base_w_valid (i_base_w_valid),
       .o_base_w_ready (base_w_ready),
-      .i_base_w_data  (base_w_data),
-      .i_base_w_strb  (base_w_strb),
+      .i_base_w_data  (i_base_w_data),
+      .i_base_w_strb  (i_base_w_strb),
       .i_base_w_last  (base_w_last),
       .o_base_b_valid (base_b_valid),
       .o_base_b_error (base_b_error),
-      .i_ring_aw_valid(ring_aw_valid),
+      .i_ring_aw_valid(i_ring_aw_valid),
       .o_ring_aw_ready(ring_aw_ready),
-      .i_ring_aw_addr (ring_aw_addr),
-      .i_ring_aw_len  (ring_aw_len),
-      .i_ring_w_valid (ring_w_valid),
+      .i_ring_aw_addr (i_ring_aw_addr),
+      .i_ring_aw_len  (i_ring_aw_len),
+      .i_ring_w_valid (i_ring_w_valid),
       .o_ring_w_ready (ring_w_ready),
-      .i_ring_w_data  (ring_w_data),
-      .i_ring_w_strb  (ring_w_strb),
+      .i_ring_w_data  (i_ring_w_data),
+      .i_ring_w_strb  (i_ring_w_strb),
       .i_ring_w_last  (ring_w_last),
       .o_ring_b_valid (ring_b_valid),
       .o_ring_b_error (ring_b_error),
@@ -163,25 +130,25 @@ module fv_axi_wr_arb
   ) u_props (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_base_aw_valid(base_aw_valid),
+      .i_base_aw_valid(i_base_aw_valid),
       .i_base_aw_ready(base_aw_ready),
-      .i_base_aw_addr (base_aw_addr),
-      .i_base_aw_len  (base_aw_len),
-      .i_base_w_valid (base_w_valid),
+      .i_base_aw_addr (i_base_aw_addr),
+      .i_base_aw_len  (i_base_aw_len),
+      .i_base_w_valid (i_base_w_valid),
       .i_base_w_ready (base_w_ready),
-      .i_base_w_data  (base_w_data),
-      .i_base_w_strb  (base_w_strb),
+      .i_base_w_data  (i_base_w_data),
+      .i_base_w_strb  (i_base_w_strb),
       .i_base_w_last  (base_w_last),
       .i_base_b_valid (base_b_valid),
       .i_base_b_error (base_b_error),
-      .i_ring_aw_valid(ring_aw_valid),
+      .i_ring_aw_valid(i_ring_aw_valid),
       .i_ring_aw_ready(ring_aw_ready),
-      .i_ring_aw_addr (ring_aw_addr),
-      .i_ring_aw_len  (ring_aw_len),
-      .i_ring_w_valid (ring_w_valid),
+      .i_ring_aw_addr (i_ring_aw_addr),
+      .i_ring_aw_len  (i_ring_aw_len),
+      .i_ring_w_valid (i_ring_w_valid),
       .i_ring_w_ready (ring_w_ready),
-      .i_ring_w_data  (ring_w_data),
-      .i_ring_w_strb  (ring_w_strb),
+      .i_ring_w_data  (i_ring_w_data),
+      .i_ring_w_strb  (i_ring_w_strb),
       .i_ring_w_last  (ring_w_last),
       .i_ring_b_valid (ring_b_valid),
       .i_ring_b_error (ring_b_error),
@@ -205,10 +172,19 @@ module fv_axi_wr_arb
   );
 
   // SUBORDINATE
-  // A response comes only for a burst whose address and last beat have both gone.
-  always_comb begin
-    if (i_rst_n && i_axi_bvalid) assume ((pend_b > pend_aw) && (pend_b > pend_w));
-  end
+  fv_axi_wr_env #(
+      .COUNT_OPEN(1'b0)
+  ) u_env (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_aw_take(axi_awvalid && i_axi_awready),
+      .i_w_end  (axi_wvalid && i_axi_wready && axi_wlast),
+      .i_w_ready(i_axi_wready),
+      .i_b_valid(i_axi_bvalid),
+      .i_w_open (1'b1),
+      .i_b_open ((pend_b > pend_aw) && (pend_b > pend_w)),
+      .o_init   ()
+  );
 
   // INDUCTION INVARIANTS
   // The order queues, the writers' length queues and the arbiter's registers are tied

@@ -23,15 +23,6 @@ module fv_base_writer
     input logic         i_b_error
 );
 
-  // RESET
-  logic init_r = 1'b1;
-
-  always_ff @(posedge i_clk) init_r <= 1'b0;
-
-  always_comb begin
-    if (init_r) assume (!i_rst_n);
-  end
-
   // DESIGN
   // Pixel values never reach the bursts' shape, so they are left at zero.
   gauss_pair_t                  g;
@@ -85,22 +76,21 @@ module fv_base_writer
   );
 
   // PROPERTIES
-  skr_base_writer_props #(
+  skr_wr_burst_props #(
+      .WRITER  ("base"),
       .SEGMENTS(ROW_DEPTH + 2)
   ) u_props (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_enable    (1'b1),
-      .i_base_addr (i_base_addr),
-      .i_base_pitch(i_base_pitch),
       .i_stop      (i_stop),
+      .i_base      (i_base_addr),
+      .i_base_pitch(i_base_pitch),
+      .i_capacity  ('0),
+      .i_pass_start(1'b0),
+      .i_enable    (1'b1),
       .i_freeze    (i_freeze),
       .i_g_valid   (i_g_valid),
-      .i_sos       (i_sos),
-      .i_row       (i_row),
-      .i_col       (i_col),
-      .i_x0        (i_x0),
-      .i_xe        (i_xe),
+      .i_g         (g),
       .i_aw_valid  (aw_valid),
       .i_aw_ready  (i_aw_ready),
       .i_aw_addr   (aw_addr),
@@ -108,6 +98,21 @@ module fv_base_writer
       .i_w_valid   (w_valid),
       .i_w_ready   (i_w_ready),
       .i_w_last    (w_last)
+  );
+
+  // ENVIRONMENT
+  logic init;
+
+  fv_axi_wr_env u_env (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_aw_take(aw_valid && i_aw_ready),
+      .i_w_end  (w_valid && i_w_ready && w_last),
+      .i_w_ready(i_w_ready),
+      .i_b_valid(i_b_valid),
+      .i_w_open (1'b1),
+      .i_b_open (1'b1),
+      .o_init   (init)
   );
 
   // BASE BUFFER
@@ -124,7 +129,7 @@ module fv_base_writer
   always_comb begin
     assume ((i_base_addr[3:0] == '0) && !i_base_addr[AXI_ADDR_W-1]);
     assume (i_base_pitch[3:0] == '0);
-    if (!init_r) assume ((i_base_addr == base_prev_r) && (i_base_pitch == pitch_prev_r));
+    if (!init) assume ((i_base_addr == base_prev_r) && (i_base_pitch == pitch_prev_r));
   end
 
   // STREAM
@@ -137,11 +142,11 @@ module fv_base_writer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) stripe_seen_r <= 1'b0;
-    else if (u_props.stripe_first) stripe_seen_r <= 1'b1;
-    if (u_props.stripe_first) first_seen_r <= 1'b0;
-    else if (u_props.row_first) begin
+    else if (u_props.g_base.stripe_first) stripe_seen_r <= 1'b1;
+    if (u_props.g_base.stripe_first) first_seen_r <= 1'b0;
+    else if (u_props.g_base.row_first) begin
       first_seen_r <= 1'b1;
-      first_row_r  <= u_props.sample_row_r;
+      first_row_r  <= u_props.g_base.sample_row_r;
     end
   end
 
@@ -150,10 +155,11 @@ module fv_base_writer
       assume ((i_x0[3:0] == '0) && (i_xe > i_x0) && (32'(i_xe) - 32'(i_x0) <= MAX_STRIPE_W));
       if (i_sos)
         assume (i_row[ROW_W-1]);
-        else assume ((i_x0 == u_props.sample_x0_r) && (i_xe == u_props.sample_xe_r));
+        else assume ((i_x0 == u_props.g_base.sample_x0_r) && (i_xe == u_props.g_base.sample_xe_r));
     end
-    if (i_rst_n && u_props.row_first) assume (stripe_seen_r);
-    if (i_rst_n && u_props.row_first && first_seen_r) assume (u_props.sample_row_r > first_row_r);
+    if (i_rst_n && u_props.g_base.row_first) assume (stripe_seen_r);
+    if (i_rst_n && u_props.g_base.row_first && first_seen_r)
+      assume (u_props.g_base.sample_row_r > first_row_r);
   end
 
   // RULES OF USE
@@ -168,34 +174,16 @@ module fv_base_writer
   end
 
   always_comb begin
-    if (i_rst_n && !init_r) begin
+    if (i_rst_n && !init) begin
       if (u_writer.beat_push) assume (!u_writer.beat_full);
       if (u_writer.row_push) begin
         assume (!u_writer.row_full);
         assume ({u_writer.x0_add_r, u_writer.row_addr_r, u_writer.step_r} == row_sum_word_r);
         assume (u_writer.x0_add_r == '0);
       end
-      if (u_props.stopped_r && u_props.take) assume (u_props.stripe_first && idle);
+      if (u_props.g_base.stopped_r && u_props.g_base.take)
+        assume (u_props.g_base.stripe_first && idle);
     end
-  end
-
-  // SUBORDINATE
-  // A response comes only for a burst whose address and last beat were both taken.
-  logic [4:0] aw_open_r;
-  logic [4:0] w_open_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_open_r <= '0;
-      w_open_r  <= '0;
-    end else begin
-      aw_open_r <= aw_open_r + 5'(aw_valid && i_aw_ready) - 5'(i_b_valid);
-      w_open_r  <= w_open_r + 5'(w_valid && i_w_ready && w_last) - 5'(i_b_valid);
-    end
-  end
-
-  always_comb begin
-    if (i_rst_n && i_b_valid) assume ((aw_open_r != '0) && (w_open_r != '0));
   end
 
   // INDUCTION INVARIANTS
@@ -227,23 +215,23 @@ module fv_base_writer
   seg_beats_t active_done;
 
   always_ff @(posedge i_clk) begin
-    if (u_props.stripe_first) begin
-      stripe_x0_r   <= u_props.sample_x0_r;
+    if (u_props.g_base.stripe_first) begin
+      stripe_x0_r   <= u_props.g_base.sample_x0_r;
       stripe_rows_r <= '0;
-    end else if (u_props.row_first) begin
+    end else if (u_props.g_base.row_first) begin
       stripe_rows_r <= stripe_rows_r + 1'b1;
     end
   end
 
   // Stripes of the proof have at most 64 rows, so the row starts stay small.
   always_comb begin
-    if (i_rst_n && u_props.row_first) assume (stripe_rows_r < 7'd32);
+    if (i_rst_n && u_props.g_base.row_first) assume (stripe_rows_r < 7'd32);
   end
 
   assign pending = aw_valid ? seg_beats_t'(aw_len) + 1'b1 : '0;
-  assign issued = u_props.done_r + pending;
-  assign head_issued = (u_props.count_r != '0) && (issued == u_props.seg_beats_r[0]);
-  assign model_count = u_props.count_r;
+  assign issued = u_props.g_base.done_r + pending;
+  assign head_issued = (u_props.g_base.count_r != '0) && (issued == u_props.g_base.seg_beats_r[0]);
+  assign model_count = u_props.g_base.count_r;
 
   always_comb begin
     for (int k = 0; k < ROW_DEPTH; k++)
@@ -251,28 +239,29 @@ module fv_base_writer
     // Segments the writer has taken off its row buffer: the head once every burst of
     // it is out, and the row it is splitting into bursts.
     ahead = 2'(head_issued) + 2'(u_writer.row_active_r);
-    active_start = head_issued ? u_props.seg_start_r[1] : u_props.seg_start_r[0];
-    active_beats = head_issued ? u_props.seg_beats_r[1] : u_props.seg_beats_r[0];
+    active_start = head_issued ? u_props.g_base.seg_start_r[1] : u_props.g_base.seg_start_r[0];
+    active_beats = head_issued ? u_props.g_base.seg_beats_r[1] : u_props.g_base.seg_beats_r[0];
     active_done = head_issued ? '0 : issued;
   end
 
   always_comb begin
-    if (i_rst_n && !init_r) begin
+    if (i_rst_n && !init) begin
       // model and stripe
-      assert (u_props.count_r <= SEGMENTS);
-      if (u_props.stopped_r) assert ((u_props.count_r == '0) && (u_props.done_r == '0));
-      if (u_props.count_r == '0) assert (u_props.done_r == '0);
+      assert (u_props.g_base.count_r <= SEGMENTS);
+      if (u_props.g_base.stopped_r)
+        assert ((u_props.g_base.count_r == '0) && (u_props.g_base.done_r == '0));
+      if (u_props.g_base.count_r == '0) assert (u_props.g_base.done_r == '0);
       if (stripe_seen_r) begin
-        assert (u_props.row_start_r >= end_t'(i_base_addr));
-        assert (u_props.row_start_r[3:0] == '0);
-        assert (u_props.row_start_r - end_t'(i_base_addr) < {end_t'(stripe_rows_r) + 1'b1, 24'h0});
+        assert (u_props.g_base.row_start_r >= end_t'(i_base_addr));
+        assert (u_props.g_base.row_start_r[3:0] == '0);
+        assert (u_props.g_base.row_start_r - end_t'(i_base_addr) < {end_t'(stripe_rows_r) + 1'b1, 24'h0});
         assert (stripe_rows_r <= 7'd32);
         assert ((stripe_x0_r[3:0] == '0) && (32'(stripe_x0_r) < 4096));
       end
-      if (stripe_seen_r && !(u_props.sample_sos_r && u_props.sample_valid_r) &&
-          !u_props.stopped_r && !i_stop) begin
-        assert (u_writer.seg_beats_r == u_props.new_beats);
-        assert (u_props.sample_x0_r == stripe_x0_r);
+      if (stripe_seen_r && !(u_props.g_base.sample_sos_r && u_props.g_base.sample_valid_r) &&
+          !u_props.g_base.stopped_r && !i_stop) begin
+        assert (u_writer.seg_beats_r == u_props.g_base.new_beats);
+        assert (u_props.g_base.sample_x0_r == stripe_x0_r);
       end
 
       // row buffer pointers
@@ -293,41 +282,41 @@ module fv_base_writer
       assert (u_writer.x0_add_r <= 2'd2);
       if (stripe_seen_r) begin
         if (u_writer.x0_add_r == 2'd0) begin
-          assert (end_t'(u_writer.row_addr_r) == u_props.row_start_r);
+          assert (end_t'(u_writer.row_addr_r) == u_props.g_base.row_start_r);
           assert (u_writer.step_r == addr_t'(i_base_pitch));
         end else begin
           assert (u_writer.row_addr_r == i_base_addr);
           assert (u_writer.step_r == addr_t'(stripe_x0_r));
-          assert (u_props.row_start_r == end_t'(i_base_addr) + end_t'(stripe_x0_r));
+          assert (u_props.g_base.row_start_r == end_t'(i_base_addr) + end_t'(stripe_x0_r));
           assert (stripe_rows_r == '0);
         end
         if (u_writer.x0_add_r == 2'd1)
           assert (u_writer.low_sum_r == {1'b0, i_base_addr[19:0]} + {1'b0, u_writer.step_r[19:0]});
       end else begin
         assert (u_writer.row_empty && !u_writer.row_active_r && !aw_valid);
-        assert (u_props.count_r == '0);
+        assert (u_props.g_base.count_r == '0);
       end
 
       // row buffer, active row and the burst on AW against the model
-      if (!u_props.stopped_r && !i_stop) begin
-        if (aw_valid) assert (u_props.count_r != '0);
-        if (u_props.count_r != '0) begin
-          assert (issued <= u_props.seg_beats_r[0]);
-          assert (u_props.done_r < u_props.seg_beats_r[0]);
+      if (!u_props.g_base.stopped_r && !i_stop) begin
+        if (aw_valid) assert (u_props.g_base.count_r != '0);
+        if (u_props.g_base.count_r != '0) begin
+          assert (issued <= u_props.g_base.seg_beats_r[0]);
+          assert (u_props.g_base.done_r < u_props.g_base.seg_beats_r[0]);
           if (!head_issued && (issued != '0)) assert (u_writer.row_active_r);
         end
         assert (32'(u_writer.u_rows.count_r) + 32'(ahead) == 32'(model_count));
         for (int k = 0; k < ROW_DEPTH; k++) begin
           if (k < int'(u_writer.u_rows.count_r)) begin
-            assert (row_entry[k][AXI_ADDR_W-1:0] == u_props.seg_start_r[k+int'(ahead)][AXI_ADDR_W-1:0]);
-            assert (row_entry[k][ROW_W_BITS-1:AXI_ADDR_W] == u_props.seg_beats_r[k+int'(ahead)]);
+            assert (row_entry[k][AXI_ADDR_W-1:0] == u_props.g_base.seg_start_r[k+int'(ahead)][AXI_ADDR_W-1:0]);
+            assert (row_entry[k][ROW_W_BITS-1:AXI_ADDR_W] == u_props.g_base.seg_beats_r[k+int'(ahead)]);
           end
         end
         for (int k = 0; k < SEGMENTS; k++) begin
-          if (k < int'(u_props.count_r)) begin
-            assert ((u_props.seg_beats_r[k] != '0) && (u_props.seg_beats_r[k] <= 6'd32));
-            assert (u_props.seg_start_r[k][3:0] == '0);
-            assert (u_props.seg_start_r[k] < (end_t'(1) << 39) + (end_t'(1) << 31));
+          if (k < int'(u_props.g_base.count_r)) begin
+            assert ((u_props.g_base.seg_beats_r[k] != '0) && (u_props.g_base.seg_beats_r[k] <= 6'd32));
+            assert (u_props.g_base.seg_start_r[k][3:0] == '0);
+            assert (u_props.g_base.seg_start_r[k] < (end_t'(1) << 39) + (end_t'(1) << 31));
           end
         end
         if (u_writer.row_active_r) begin
@@ -337,7 +326,10 @@ module fv_base_writer
           assert (u_writer.beats_left_r == active_beats - active_done);
           assert (u_writer.beats_left_r != '0);
         end
-        if (aw_valid) assert (end_t'(aw_addr) == beat_addr(u_props.seg_start_r[0], u_props.done_r));
+        if (aw_valid)
+          assert (end_t'(aw_addr) == beat_addr(
+              u_props.g_base.seg_start_r[0], u_props.g_base.done_r
+          ));
       end
     end
   end
@@ -355,24 +347,24 @@ module fv_base_writer
     for (int k = 0; k < LEN_DEPTH; k++)
     len_entry[k] = u_writer.u_lengths.g_flops.mem[(int'(u_writer.u_lengths.g_flops.rd_ptr_r) + k) % LEN_DEPTH];
     len_count = int'(u_writer.u_lengths.count_r);
-    lead = int'(u_props.u_bursts.lead_r);
+    lead = int'(u_props.lead_r);
   end
 
   always_comb begin
-    if (i_rst_n && !init_r) begin
+    if (i_rst_n && !init) begin
       assert (len_count <= LEN_DEPTH);
       assert (int'(u_writer.u_lengths.g_flops.wr_ptr_r) ==
               (int'(u_writer.u_lengths.g_flops.rd_ptr_r) + len_count) % LEN_DEPTH);
-      assert (32'(u_props.u_bursts.beat_r) == 32'(u_writer.w_count_r));
+      assert (32'(u_props.beat_r) == 32'(u_writer.w_count_r));
       assert (lead == len_count - int'(aw_valid) || (lead == -1 && len_count == 0 && aw_valid));
       if (aw_valid && len_count != 0) assert (32'(len_entry[len_count-1]) == 32'(aw_len) + 1);
-      if (lead == -1) assert (32'(u_props.u_bursts.lens_r[0]) == 32'(aw_len) + 1);
+      if (lead == -1) assert (32'(u_props.lens_r[0]) == 32'(aw_len) + 1);
       if (len_count != 0)
         assert (32'(u_writer.w_count_r) < 32'(len_entry[0]));
         else assert (u_writer.w_count_r == '0);
       for (int k = 0; k < LEN_DEPTH; k++) begin
         if (k < len_count) assert ((len_entry[k] != '0) && (32'(len_entry[k]) <= AXI_MAX_BEATS));
-        if (k < lead) assert (32'(u_props.u_bursts.lens_r[k]) == 32'(len_entry[k]));
+        if (k < lead) assert (32'(u_props.lens_r[k]) == 32'(len_entry[k]));
       end
     end
   end

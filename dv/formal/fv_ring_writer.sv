@@ -30,15 +30,6 @@ module fv_ring_writer
 
   typedef logic [15:0] index_t;
 
-  // RESET
-  logic init_r = 1'b1;
-
-  always_ff @(posedge i_clk) init_r <= 1'b0;
-
-  always_comb begin
-    if (init_r) assume (!i_rst_n);
-  end
-
   // DESIGN
   logic                    slot_grant;
   logic                    rec_take;
@@ -196,14 +187,19 @@ module fv_ring_writer
   end
 
   // SUBORDINATE
-  // Beats go only to a burst whose address was taken, as the write arbiter routes them,
-  // and a response comes only after the last beat.
-  always_comb begin
-    if (i_rst_n) begin
-      if (i_w_ready) assume (w_open);
-      if (i_b_valid) assume (b_open);
-    end
-  end
+  fv_axi_wr_env #(
+      .COUNT_OPEN(1'b0)
+  ) u_env (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_aw_take(aw_valid && i_aw_ready),
+      .i_w_end  (w_valid && i_w_ready && w_last),
+      .i_w_ready(i_w_ready),
+      .i_b_valid(i_b_valid),
+      .i_w_open (w_open),
+      .i_b_open (b_open),
+      .o_init   ()
+  );
 
   // INDUCTION INVARIANTS
   // The writer's registers are tied to the property model here, so that the proof

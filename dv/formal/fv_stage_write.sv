@@ -24,15 +24,6 @@ module fv_stage_write
   localparam int unsigned STAGE_BEATS = record_beats(DESC_EN);
   localparam int unsigned STAGE_REC_BYTES = STAGE_BEATS * BEAT_BYTES;
 
-  // RESET
-  logic init_r = 1'b1;
-
-  always_ff @(posedge i_clk) init_r <= 1'b0;
-
-  always_comb begin
-    if (init_r) assume (!i_rst_n);
-  end
-
   // DESIGN
   // Record contents never reach the bursts' shape, so they are left at zero.
   logic                          rec_ready;
@@ -95,15 +86,21 @@ module fv_stage_write
   );
 
   // PROPERTIES
-  skr_stage_write_props #(
+  skr_wr_burst_props #(
+      .WRITER     ("stage"),
       .STAGE_BEATS(STAGE_BEATS)
   ) u_props (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_stage_base(i_stage_base),
+      .i_stop      (i_stop),
+      .i_base      (i_stage_base),
+      .i_base_pitch('0),
       .i_capacity  (i_capacity),
       .i_pass_start(i_pass_start),
-      .i_stop      (i_stop),
+      .i_enable    (1'b0),
+      .i_freeze    (1'b0),
+      .i_g_valid   (1'b0),
+      .i_g         ('0),
       .i_aw_valid  (aw_valid),
       .i_aw_ready  (i_aw_ready),
       .i_aw_addr   (aw_addr),
@@ -111,6 +108,21 @@ module fv_stage_write
       .i_w_valid   (w_valid),
       .i_w_ready   (i_w_ready),
       .i_w_last    (w_last)
+  );
+
+  // ENVIRONMENT
+  logic init;
+
+  fv_axi_wr_env u_env (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_aw_take(aw_valid && i_aw_ready),
+      .i_w_end  (w_valid && i_w_ready && w_last),
+      .i_w_ready(i_w_ready),
+      .i_b_valid(i_b_valid),
+      .i_w_open (1'b1),
+      .i_b_open (1'b1),
+      .o_init   (init)
   );
 
   // STAGING RANGE
@@ -134,32 +146,13 @@ module fv_stage_write
       assume (i_stage_base[3:0] == '0);
       assume ((i_capacity != '0) && (32'(i_capacity) <= MAX_CAP));
       assume (!stage_end[AXI_ADDR_W]);
-      if (!i_pass_start && !init_r) begin
+      if (!i_pass_start && !init) begin
         assume (i_stage_base == base_prev_r);
         assume (i_capacity == capacity_prev_r);
       end
       if (i_pass_start) assume (idle && !i_rec_valid);
       if (i_rec_valid && rec_ready && !overflow) assume (count != '1);
     end
-  end
-
-  // SUBORDINATE
-  // A response comes only for a burst whose address and last beat were both taken.
-  logic [4:0] aw_open_r;  // bursts with the address taken and no response
-  logic [4:0] w_open_r;  // bursts with the last beat taken and no response
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_open_r <= '0;
-      w_open_r  <= '0;
-    end else begin
-      aw_open_r <= aw_open_r + 5'(aw_valid && i_aw_ready) - 5'(i_b_valid);
-      w_open_r  <= w_open_r + 5'(w_valid && i_w_ready && w_last) - 5'(i_b_valid);
-    end
-  end
-
-  always_comb begin
-    if (i_rst_n && i_b_valid) assume ((aw_open_r != '0) && (w_open_r != '0));
   end
 
   // INDUCTION INVARIANTS
@@ -184,12 +177,12 @@ module fv_stage_write
 
   assign rec_start = end_t'(i_stage_base) + end_t'(u_writer.next_offset_r) -
       end_t'(STAGE_REC_BYTES);
-  assign expected = u_props.fresh_r ? end_t'(i_stage_base) : u_props.next_r;
+  assign expected = u_props.g_stage.fresh_r ? end_t'(i_stage_base) : u_props.g_stage.next_r;
   assign first_beats = burst_beats(rec_start[11:4], BEATS_LEFT_W'(STAGE_BEATS));
   assign first_end = rec_start + end_t'(32'(first_beats) * BEAT_BYTES);
 
   always_comb begin
-    if (i_rst_n && !init_r) begin
+    if (i_rst_n && !init) begin
       // records and offsets
       if (!i_pass_start) assert (32'(staged_r) <= 32'(i_capacity));
       assert (32'(staged_r) <= 32'(u_writer.count_r));
@@ -226,15 +219,15 @@ module fv_stage_write
       end
 
       // the order model
-      if (!u_props.stopped_r && !i_pass_start) begin
+      if (!u_props.g_stage.stopped_r && !i_pass_start) begin
         if (u_writer.addr_pending_r || u_writer.split_pending_r ||
             (u_writer.aw_valid_r && !u_writer.aw_second_r))
           assert (expected == rec_start);
           else if (u_writer.aw_valid_r)
             assert (expected == first_end);
             else assert (expected == end_t'(i_stage_base) + end_t'(u_writer.next_offset_r));
-        if (u_props.fresh_r) assert (u_writer.next_offset_r == '0 || staged_r == 5'd1);
-        if (u_writer.aw_valid_r && u_writer.aw_second_r) assert (!u_props.fresh_r);
+        if (u_props.g_stage.fresh_r) assert (u_writer.next_offset_r == '0 || staged_r == 5'd1);
+        if (u_writer.aw_valid_r && u_writer.aw_second_r) assert (!u_props.g_stage.fresh_r);
       end
     end
   end

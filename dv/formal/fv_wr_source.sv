@@ -1,4 +1,4 @@
-// Free writer for the write arbiter's proof: AXI-style bursts whose W beats match their lengths.
+// Writer rules of the write arbiter's proof: requests held until taken, and W beats that match their lengths.
 module fv_wr_source
   import skr_pkg::*;
 #(
@@ -8,28 +8,17 @@ module fv_wr_source
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     input  logic                   i_aw_valid,
+    input  logic                   i_aw_ready,
     input  addr_t                  i_aw_addr,
     input  logic  [ AXI_LEN_W-1:0] i_aw_len,
     input  logic                   i_w_valid,
+    input  logic                   i_w_ready,
     input  logic  [AXI_DATA_W-1:0] i_w_data,
     input  logic  [AXI_STRB_W-1:0] i_w_strb,
-    output logic                   o_aw_valid,
-    input  logic                   i_aw_ready,
-    output addr_t                  o_aw_addr,
-    output logic  [ AXI_LEN_W-1:0] o_aw_len,
-    output logic                   o_w_valid,
-    input  logic                   i_w_ready,
-    output logic  [AXI_DATA_W-1:0] o_w_data,
-    output logic  [AXI_STRB_W-1:0] o_w_strb,
     output logic                   o_w_last
 );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-
-  // ADDRESS
-  assign o_aw_valid = i_aw_valid;
-  assign o_aw_addr  = i_aw_addr;
-  assign o_aw_len   = i_aw_len;
 
   // GRANTED LENGTHS
   logic [AXI_LEN_W-1:0] len_r   [DEPTH];
@@ -40,7 +29,7 @@ module fv_wr_source
   logic                 done;
 
   assign grant = i_aw_valid && i_aw_ready;
-  assign beat  = o_w_valid && i_w_ready;
+  assign beat  = i_w_valid && i_w_ready;
   assign done  = beat && o_w_last;
 
   always_ff @(posedge i_clk) begin
@@ -61,11 +50,7 @@ module fv_wr_source
     end
   end
 
-  // DATA
-  assign o_w_valid = i_w_valid;
-  assign o_w_data  = i_w_data;
-  assign o_w_strb  = i_w_strb;
-  assign o_w_last  = (beat_r == len_r[0]);
+  assign o_w_last = (beat_r == len_r[0]);
 
   // RULES OF USE
   // Requests hold until taken, as on AXI, and beats wait for a granted burst.

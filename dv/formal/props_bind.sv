@@ -127,22 +127,21 @@ bind skr_merge skr_merge_heads_props u_merge_heads_props (
     .i_choose      (1'b1)
 );
 
-bind skr_base_writer skr_base_writer_props #(
+bind skr_base_writer skr_wr_burst_props #(
+    .WRITER  ("base"),
     .SEGMENTS(ROW_DEPTH + 2)
 ) u_base_writer_props (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
-    .i_enable    (i_enable),
-    .i_base_addr (i_base_addr),
-    .i_base_pitch(i_base_pitch),
     .i_stop      (i_stop),
+    .i_base      (i_base_addr),
+    .i_base_pitch(i_base_pitch),
+    .i_capacity  ('0),
+    .i_pass_start(1'b0),
+    .i_enable    (i_enable),
     .i_freeze    (i_freeze),
     .i_g_valid   (i_g_valid),
-    .i_sos       (i_g.sos),
-    .i_row       (i_g.row),
-    .i_col       (i_g.col),
-    .i_x0        (i_g.x0),
-    .i_xe        (i_g.xe),
+    .i_g         (i_g),
     .i_aw_valid  (o_aw_valid),
     .i_aw_ready  (i_aw_ready),
     .i_aw_addr   (o_aw_addr),
@@ -152,15 +151,21 @@ bind skr_base_writer skr_base_writer_props #(
     .i_w_last    (o_w_last)
 );
 
-bind skr_stage_write skr_stage_write_props #(
+bind skr_stage_write skr_wr_burst_props #(
+    .WRITER     ("stage"),
     .STAGE_BEATS(STAGE_BEATS)
 ) u_stage_write_props (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
-    .i_stage_base(i_stage_base),
+    .i_stop      (i_stop),
+    .i_base      (i_stage_base),
+    .i_base_pitch('0),
     .i_capacity  (i_capacity),
     .i_pass_start(i_pass_start),
-    .i_stop      (i_stop),
+    .i_enable    (1'b0),
+    .i_freeze    (1'b0),
+    .i_g_valid   (1'b0),
+    .i_g         ('0),
     .i_aw_valid  (o_aw_valid),
     .i_aw_ready  (i_aw_ready),
     .i_aw_addr   (o_aw_addr),

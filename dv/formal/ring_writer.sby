@@ -14,8 +14,8 @@ prove: smtbmc yices
 cover: smtbmc boolector
 
 [script]
-desc1: read_slang -D SYNTHESIS -D FORMAL -G DESC_EN=1 --top fv_ring_writer skr_pkg.sv skr_ram_pkg.sv skr_fifo.sv skr_ring_writer_core.sv skr_ring_writer_props.sv fv_ring_writer.sv
-desc0: read_slang -D SYNTHESIS -D FORMAL -G DESC_EN=0 --top fv_ring_writer skr_pkg.sv skr_ram_pkg.sv skr_fifo.sv skr_ring_writer_core.sv skr_ring_writer_props.sv fv_ring_writer.sv
+desc1: read_slang -D SYNTHESIS -D FORMAL -G DESC_EN=1 --top fv_ring_writer skr_pkg.sv skr_ram_pkg.sv skr_fifo.sv skr_ring_writer_core.sv skr_ring_writer_props.sv fv_axi_wr_env.sv fv_ring_writer.sv
+desc0: read_slang -D SYNTHESIS -D FORMAL -G DESC_EN=0 --top fv_ring_writer skr_pkg.sv skr_ram_pkg.sv skr_fifo.sv skr_ring_writer_core.sv skr_ring_writer_props.sv fv_axi_wr_env.sv fv_ring_writer.sv
 prep -top fv_ring_writer
 
 [files]
@@ -24,4 +24,5 @@ prep -top fv_ring_writer
 ../../rtl/common/skr_fifo.sv
 ../../rtl/fetch/skr_ring_writer_core.sv
 skr_ring_writer_props.sv
+fv_axi_wr_env.sv
 fv_ring_writer.sv

@@ -18,17 +18,17 @@ order: smtbmc yices
 cover: smtbmc boolector
 
 [script]
-desc1: read_slang -D SYNTHESIS -D FORMAL -G DESC_EN=1 --top fv_stage_write skr_pkg.sv skr_merge_pkg.sv skr_stage_write.sv skr_wr_burst_props.sv skr_stage_write_props.sv fv_stage_write.sv
-desc0: read_slang -D SYNTHESIS -D FORMAL -G DESC_EN=0 --top fv_stage_write skr_pkg.sv skr_merge_pkg.sv skr_stage_write.sv skr_wr_burst_props.sv skr_stage_write_props.sv fv_stage_write.sv
+desc1: read_slang -D SYNTHESIS -D FORMAL -G DESC_EN=1 --top fv_stage_write skr_pkg.sv skr_merge_pkg.sv skr_stage_write.sv skr_wr_burst_props.sv fv_axi_wr_env.sv fv_stage_write.sv
+desc0: read_slang -D SYNTHESIS -D FORMAL -G DESC_EN=0 --top fv_stage_write skr_pkg.sv skr_merge_pkg.sv skr_stage_write.sv skr_wr_burst_props.sv fv_axi_wr_env.sv fv_stage_write.sv
 prep -top fv_stage_write
 shape: chformal -assert -remove t:$check a:src=*fv_stage_write.sv* %i
-shape: chformal -assert -remove t:$check a:src=*skr_stage_write_props.sv* %i
-order: chformal -assert2assume t:$check a:src=*skr_wr_burst_props.sv* %i
+shape: chformal -assert -remove t:$check c:*a_stage_* %i
+order: chformal -assert2assume t:$check c:*a_burst_* %i
 
 [files]
 ../../rtl/pkg/skr_pkg.sv
 ../../rtl/merge/skr_merge_pkg.sv
 ../../rtl/merge/skr_stage_write.sv
 skr_wr_burst_props.sv
-skr_stage_write_props.sv
+fv_axi_wr_env.sv
 fv_stage_write.sv

@@ -13,7 +13,7 @@ prove: smtbmc yices
 cover: smtbmc boolector
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --top fv_axi_wr_arb skr_pkg.sv skr_ram_pkg.sv skr_fifo.sv skr_axi_wr_core.sv skr_axi_wr_arb_props.sv fv_wr_source.sv fv_axi_wr_arb.sv
+read_slang -D SYNTHESIS -D FORMAL --top fv_axi_wr_arb skr_pkg.sv skr_ram_pkg.sv skr_fifo.sv skr_axi_wr_core.sv skr_axi_wr_arb_props.sv fv_wr_source.sv fv_axi_wr_env.sv fv_axi_wr_arb.sv
 prep -top fv_axi_wr_arb
 
 [files]
@@ -23,4 +23,5 @@ prep -top fv_axi_wr_arb
 ../../rtl/fetch/skr_axi_wr_core.sv
 skr_axi_wr_arb_props.sv
 fv_wr_source.sv
+fv_axi_wr_env.sv
 fv_axi_wr_arb.sv
