@@ -38,7 +38,9 @@ Units and folders
    * - ``rtl/arith``
      - ``skr_cordic_vector``, ``skr_cordic_rotate``, ``skr_rsqrt``
    * - ``rtl/select``
-     - ``skr_select`` (tile cap and budget)
+     - ``skr_select`` (selector unit: candidate rows, control, waiting
+       results, core and output register), ``skr_select_core`` (tile cap and
+       budget)
    * - ``rtl/window``
      - ``skr_window`` (window memory)
    * - ``rtl/orient``
@@ -49,7 +51,8 @@ Units and folders
      - ``skr_seq`` (passes and stripes), ``skr_regs`` (APB4 register file
        and counters), ``skr_cfg_ranges`` (byte ranges for the start
        checks), ``skr_freeze``, ``skr_cand_rows`` (stripe bases and
-       rows of queued candidates), ``skr_kp_queue``, ``skr_select_ctrl``,
+       rows of queued candidates, inside ``skr_select``), ``skr_kp_queue``,
+       ``skr_select_ctrl`` (inside ``skr_select``),
        ``skr_row_retain`` (the window's retention row), ``skr_kp_record``
        (header-only records), ``skr_kp_count`` (accepted keypoints inside
        the keypoint path)
@@ -106,7 +109,8 @@ the AR and R signals (``o_axi_arvalid``, ``i_axi_arready``,
 ``o_axi_araddr``, ``o_axi_arlen``, ``i_axi_rvalid``, ``o_axi_rready``,
 ``i_axi_rid``, ``i_axi_rdata``, ``i_axi_rresp``, ``i_axi_rlast``);
 ``i_freeze``, ``o_pix_valid``, ``o_pix``. The constant AR fields are driven
-at the top.
+at the top. ``o_cmd_ready`` comes from registered state alone, and a command
+offered in a clock in which ``i_stop`` is high is not taken.
 
 Filter bank to detector
 -----------------------
@@ -134,7 +138,8 @@ queue's count covers both. The queue registers ``i_cand_ready`` before it
 uses it, so a candidate passes in each clock in which ``o_cand_valid`` is
 high and ``i_cand_ready`` was high in the clock before. The refiner's ready
 also comes from a register, so no path runs from an input of one unit to an
-output of the other. A candidate written in clock t is at the head from
+output of the other. ``skr_kp_path`` keeps the same ready one clock late for the
+selector unit, whose candidate rows count the candidates that pass. A candidate written in clock t is at the head from
 clock t + 3 on.
 
 The extremum flags of a column pair are known three shifts before the pair
@@ -357,8 +362,8 @@ Phases and ports
 The sequencer runs a merge phase after the staging phase of every pass,
 once the last stripe has ended and every unit and bus writer has been idle
 for four clocks. ``o_merge`` is high in the phase, and ``o_merge_phase``
-stays high from the merge start until the next pass or the end of the
-frame, stop path included. The next pass, or the end of the frame, follows
+stays high from the clock after the merge start until the next pass or the
+end of the frame, stop path included. The next pass, or the end of the frame, follows
 when the merge is no longer busy and every write has its response.
 
 Staging writes and ring writes never overlap in time, because the merge
@@ -382,8 +387,9 @@ one.
 Keypoint path
 -------------
 
-The refiner hands accepted keypoints (``keypoint_t``) to the keypoint queue
-and from there, in detection order, to the orientation unit. The
+The refiner hands its results to the selector, which passes the kept
+keypoints (``keypoint_t``) to the keypoint queue and from there, in
+detection order, to the orientation unit. The
 orientation unit hands one ``ori_job_t`` per peak, in ascending bin order,
 to the descriptor unit, which builds the record. In the build without the
 descriptor the orientation job goes straight to the header-only formatter ``skr_kp_record``.
@@ -434,7 +440,16 @@ the clamp to the octave applied in the window memory). The four points of
 a request are the 2x2 group (i, j), (i + 1, j), (i, j + 1), (i + 1, j + 1)
 in that order. Responses return in request order and cannot be refused, so
 a requester issues only reads it has room for. The port serves descriptor
-requests first and orientation requests second.
+requests first and orientation requests second. Each ready comes from a
+flop. A request that cannot enter the read pipeline in the clock it is
+taken, because the bank stage waits or the other port goes first, waits in
+a two-entry queue of its port, and a request that meets an empty queue goes
+straight on, so a port that is not held takes a request every clock.
+
+In the build without the descriptor, ``skr_kp_record`` registers each
+header and takes a job while its skid register is empty. A job taken while
+the record stalls waits there, so the job ready does not follow
+``i_rec_ready`` in the same clock.
 
 Refiner and shared arithmetic
 -----------------------------
@@ -479,7 +494,7 @@ search, which keeps the responses that cannot be refused safe under any
 output stall. It emits one job per peak and pulses ``o_drop_no_peak`` for a
 keypoint without one.
 
-``skr_select`` takes accepted keypoints in detection order and decides
+``skr_select_core`` takes accepted keypoints in detection order and decides
 before the keypoint queue, so the queue holds kept keypoints only. With the
 budget off it keeps the first 16 of each tile and releases them four clocks
 later. With the budget N on it keeps at most N keypoints a tile for up to
@@ -491,7 +506,7 @@ pass. ``i_rows_done`` covers the keypoints taken up to the same clock and
 must come to cover every row whose keypoints are all taken without waiting
 for a later keypoint. A stripe end is given at the end of every stripe and
 pass. ``BUDGET`` must hold while the selector is busy. While it is not idle,
-the selector gives on ``o_oldest_row`` the tile row of the oldest keypoint
+the core gives on ``o_oldest_row`` the tile row of the oldest keypoint
 it holds, searched from its output queue back to its first stage.
 
 ``skr_window`` stores G1, G2 and G3 of the running octave as 2x2 quads, one
@@ -506,12 +521,19 @@ in the banks, and a requester may read rows up to it. A requester marks
 each keypoint with B when it is detected and gives B in every request,
 because rows of two or three stripes can sit in the window together. The
 orientation and descriptor units take B on ``i_first_row``, which must hold
-while they have keypoints inside, and copy it into their requests. Storing the pair that holds row n
+while they have keypoints inside. The orientation unit registers it when a
+keypoint's reads start and the descriptor unit with each request, so B
+never passes from the input to a request port in the same clock.
+Storing the pair that holds row n
 overwrites rows n - 80 and n - 79, so ``o_freeze_req`` is raised from a
 flop whenever one of the next four pairs the front can still deliver would
-overwrite a row at or after ``i_oldest_row``. A response leaves 11 clocks
-after its request, plus a clock for each clock the bank stage waits, and
-responses keep request order. A read held at the bank stage still reads the
+overwrite a row at or after ``i_oldest_row``. The window memory registers
+``i_oldest_row`` at its port, which keeps a row one clock longer. Its
+``o_idle`` comes from a flop and rises one clock after the last work
+leaves. A response leaves 11 clocks
+after its request, plus a clock for each clock that the request waits in
+its port's queue or at the bank stage, and responses keep request order.
+A read held at the bank stage still reads the
 banks it wanted and drops the data, which keeps the hold off the RAM
 address and enable paths.
 
@@ -519,24 +541,90 @@ The refiner, reciprocal, arithmetic units, the orientation unit, the
 descriptor unit, the window memory and the selector have testbenches of
 their own as well as the top-level tests.
 
-Inside ``skr_kp_path``, ``skr_cand_rows`` records the stripe's first stored row B at
-each candidate and carries it through the candidate queue and the refiner,
-and the keypoint queue stores it with each keypoint. The orientation unit,
-the descriptor and the selector each hold keypoints of one stripe at a
-time, so a keypoint of the next stripe waits until the unit is empty, which
-stalls only at stripe ends. With the budget off, ``skr_kp_queue`` applies
-the tile cap. With it on, ``skr_select`` sits in front of the queue, whose
-cap is off, and ``skr_select_ctrl`` gives it ``i_rows_done`` (the stored
-rows minus 8, or the whole stripe once its last row is stored, never past
-the oldest unresolved candidate) and one stripe end a stripe. The queue releases
-its head to the orientation unit once ``o_newest_row`` is at or above
-B + min(y + 34, H - 1). ``skr_row_retain`` gives the window's
-``i_oldest_row`` from the oldest unfinished item (a job in the descriptor or
-formatter, the orientation unit's head, the queue head, the first octave
-row of the selector's ``o_oldest_row``, the candidate in the refiner or at
-the queue head) as
-B + max(y - 34, 0), or the newest stored row less 48 when nothing is
-pending, and never below the newest row less 79, the lowest still stored.
+Inside the selector unit, ``skr_cand_rows`` records the stripe's first stored
+row B at each candidate and carries it through the candidate queue and the
+refiner, and the keypoint queue stores it with each keypoint. The
+orientation unit, the descriptor and the selector core each hold keypoints
+of one stripe at a time, so a keypoint of the next stripe waits until the
+unit is empty, which stalls only at stripe ends.
+
+``skr_select`` is the selector unit. It holds ``skr_cand_rows``,
+``skr_select_ctrl``, a two-entry queue of waiting results, the core
+``skr_select_core`` and an output register:
+
+- Every refiner result is taken while the waiting queue has room, so
+  ``o_res_ready`` comes from its count. Accepted keypoints wait there with
+  B, and other outcomes end there.
+- The control lets the head of the waiting queue into the core when it
+  belongs to the stripe inside, or to the next stripe once the core is idle.
+- The control gives the core ``i_rows_done`` (the stored rows minus 8, or
+  the whole stripe once its last row is stored, never past a waiting
+  keypoint or the oldest unresolved candidate) and one stripe end a stripe.
+  The stored row and the row of the candidate queue head are registered
+  first, so the completed rows depend on registers only and trail the
+  stored rows by one more clock.
+- The core caps each tile with the budget off and keeps N a tile with the
+  budget N. The keypoint queue's own cap is off in the engine.
+- Kept keypoints leave through an output register with B, one clock after
+  the core.
+
+The keypoint queue registers a kept keypoint for a clock before its FIFO
+and moves the FIFO head into an output register once ``o_newest_row`` is at
+or above B + min(y + 34, H - 1). A keypoint of another stripe moves only
+while the orientation unit is idle and the register is empty. A keypoint
+therefore reaches the FIFO one clock after its push and is released one
+clock after its row arrives, and the tile-cap drop pulse comes one clock
+after the push. Each entry carries its reserve row.
+
+``skr_row_retain`` gives the window's ``i_oldest_row`` from the oldest
+unfinished item (a job in the descriptor or formatter, the orientation
+unit's head, the keypoint queue, and the selector's reserve, which covers
+the output register, the core, the waiting queue and the candidate in the
+refiner or at the queue head) as B + max(y - 34, 0), or the newest stored
+row less 48 when nothing is pending, and never below the newest row less
+79, the lowest still stored. It registers every input before it compares,
+so the retention row trails the units by two clocks and the selector's part
+by three. Each stage is seen at least as late as the stage after it, so an
+item is never out of view while it moves on, and the row only stays lower
+for longer. The record unit's jobs are counted from the registered take
+and record pulses, and the stripe base of the jobs is taken with the job
+itself.
+
+Joining modules and their timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit port is timed against the neighbouring unit, so logic between
+two units belongs to one of them or starts and ends at registers. We chose
+per module as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - choice
+   * - ``skr_select_ctrl``
+     - inside ``skr_select``, timed by the selector's layout
+   * - ``skr_cand_rows``
+     - inside ``skr_select``, timed by the selector's layout
+   * - ``skr_row_retain``
+     - inputs registered before any logic, outputs from registers. The job
+       take loads the stripe base of the jobs directly, and the job allow
+       is registered and trails the jobs by two clocks.
+   * - ``skr_kp_path``
+     - wires between the units, with the exceptions below
+
+The allow matters only for the first job of a stripe, which the orientation
+unit gives many clocks after it took its keypoint. The assertion
+``a_allow_current`` checks it against the jobs of its own clock. Three
+kinds of gates remain in ``skr_kp_path``:
+
+- the job handshake between the orientation unit and the record unit, each
+  direction through one AND gate with the registered allow;
+- the counter events and idle flags to the top (``o_refined``,
+  ``o_oriented``, ``o_drop_tile_cap``, ``o_busy``, ``o_idle``);
+- the record-row FIFO, which is pushed by the job take and popped by the
+  record take.
+
 The front freeze has three requesters: the detector, the base writer and
 the window memory.
 
@@ -557,6 +645,44 @@ the flush"), waits for every unit to be idle, and only then sends the
 rewind pulse to the ring writer and the merge, so records that reach the
 staging writer during the stop are counted.
 
+Every output of both units toward another unit comes from a flop, so their
+ports meet the unit budget of ``syn/skr_sift.sdc`` without exceptions. The
+register file sends ``start`` and ``abort`` in the clock after the access
+phase to ``CTRL``, and registers every counter increment once before its
+adder. The sequencer registers the result of the configuration check in
+every clock and decides a start on it, from the pending start or from
+``i_start`` of the same clock, so a start written to an idle engine sets
+``BUSY`` as early as before. The decision shows a clock later:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - what happens
+   * - ``S_IDLE``
+     - a start is decided (an abort in that clock cancels it)
+   * - ``S_BEGIN``
+     - ``o_begin``, and ``o_ring_clear`` for a new ring. The register file
+       captures the working copy at the end of this clock. A refused start
+       stays in ``S_IDLE`` and raises ``o_refuse`` with ``o_cfg_code`` in
+       the same clock instead.
+   * - ``S_LOAD``
+     - ``o_pass_start``. The pass settings and the first stripe command are
+       loaded from the working copy, at the start of every pass.
+   * - ``S_STRIPES``
+     - ``o_cmd_valid`` from a flop. The next command is formed in the clock
+       its predecessor is taken, so one command can be taken every clock.
+
+``o_err_set``, ``o_stop``, ``o_stop_rewind``, ``o_merge_start``, ``o_done``
+and ``o_front_cycles_inc`` leave a clock after the event that sets them. The
+stop therefore reaches the units in the clock after its request, and a unit
+can still take a command or issue a burst in the clock of the request.
+``o_done`` rises in the first idle clock, together with the last counter
+increments of the frame, so ``INT_STATUS.DONE`` and the counters become
+final at the same edge. The settle count of a pass starts again in every
+state, and the clock of ``o_merge_start`` never counts as quiet, because the
+merge reads busy only from the clock after its start.
+
 The overlap checks (codes 14 to 16) compare byte ranges whose ends need
 products such as (H_o - 1) times a pitch and 41-bit sums, which do not fit
 the clock in front of the check. ``skr_cfg_ranges`` inside the register file
@@ -568,11 +694,16 @@ derives them from the staged registers in three pipelined clocks:
 - each end as its start plus its size, 41 bits wide so that no range wraps.
 
 The check compares these registered ends with the staged starts and does no
-arithmetic of its own. Any APB write to a staged address, coefficients
-included and whatever its strobes, drops ``settled`` for
-``CFG_SETTLE_CLOCKS`` clocks, and the sequencer decides a pending start only
-while it is high. The ends are ready one clock before it rises. We leave the
-pipeline without a reset. Cleared settings fail the width check whatever the
+arithmetic of its own. An APB write to a staged address, coefficients
+included, lands in the staged copy one clock after its access phase. The
+register file drops ``settled`` in the clock in which the write lands and
+for ``CFG_SETTLE_CLOCKS`` clocks after, whatever the strobes, and the
+sequencer decides a start only while ``settled`` is high. The ends are
+ready one clock before it rises, which the registered check needs, and no
+staged write can land between the decision and the capture at the begin
+pulse. APB leaves a clock without an access phase after every access, and
+the address decode takes the held address of a landing write in that
+clock. We leave the pipeline without a reset. Cleared settings fail the width check whatever the
 ends hold, and any write flushes the pipeline, so ``settled`` can be high
 from the first clock after reset.
 
@@ -630,8 +761,9 @@ from the same unit state as after reset.
 Accepted keypoints that have not yet left the keypoint path are counted by
 ``skr_kp_count`` in the top. The count rises with every accepted refiner
 result and falls with each first orientation job, tile-cap drop, budget
-drop and keypoint without a peak. In the flush clock the count, with the
-events of that clock, goes to ``CNT_DROP_KP_STOP`` and the count clears.
+drop and keypoint without a peak. The count, with the events of the flush
+clock, goes to ``CNT_DROP_KP_STOP`` from a flop in the clock after the
+flush, and the count clears.
 The assertion ``a_keypoints_counted`` sums the counter events of each frame
 and checks at its end, for stopped and unstopped frames alike::
 
@@ -641,9 +773,10 @@ and checks at its end, for stopped and unstopped frames alike::
 Each unit testbench gives the flush in mid-traffic, checks that the unit
 is idle with empty queues in the next clock, and then checks the next
 traffic against its model. The selector control and the keypoint queue
-are flushed in mid-traffic in the selector's testbench. The candidate
-stripe bases, row retention and header formatter have no testbench of
-their own, so only the top-level stop tests flush them.
+are flushed in mid-traffic in the selector's testbench, and so are the
+candidate rows. The selector unit itself, the row retention and the header
+formatter have no testbench of their own, so only the top-level tests run
+them and only the top-level stop tests flush them.
 
 RAM wrappers
 ------------
@@ -655,8 +788,8 @@ Both take ``i_clk`` and ``i_rst_n``. Read data appears in the clock after
 the read and holds until the next read, also across writes. A read and a
 write of one address in one clock are not allowed (an assertion checks it).
 Contents are not reset. An array of more than 4,096 bits maps to ASAP7
-macros (one-port fakeram for ``skr_ram_sp``, 1R1W fakeregfile for
-``skr_ram_1r1w``), tiled in depth and width. Smaller arrays are flops.
+macros (one-port fakeram for ``skr_ram_sp``, 1R1W ``fakeregfile_32x46``
+for ``skr_ram_1r1w``), tiled in depth and width. Smaller arrays are flops.
 
 Where a tiling has several rows of macros, the row of the last read is kept
 one-hot in a register that reset clears. The output is the OR of the rows
@@ -671,6 +804,14 @@ the one with the fewest macros wins, and the smaller footprint breaks a
 tie. The halo charges every macro for the space it keeps clear, which
 favours a few large macros over many small ones.
 
+The two-port wrapper offers only ``fakeregfile_32x46``. The router left
+hundreds of violations at the pins of ``fakeregfile_128x64`` and
+``fakeregfile_64x64`` in the detector, stripe fetcher, selector, keypoint
+queue and record merge, with full halos, lower utilization and macros in
+columns alike. With ``fakeregfile_32x46`` alone these units route clean.
+The six two-port arrays that moved to it take 1.3 times the macro area and
+four times the macros of their former tilings.
+
 The base line buffer of the filter bank is split into two one-port halves
 by column-pair parity. The word of a pair is read one clock before it is
 written back, while the next pair is read from the other half. A row with
@@ -679,7 +820,8 @@ that one write-back goes to a side register, which stands in for the RAM
 word until the pair is written back in a later row.
 
 These are the macros of the build with the descriptor and the budget, as
-``make synth`` reports them. Areas are the Liberty areas of the macros.
+the synthesis of each unit reports them. Areas are the Liberty areas of the
+macros.
 
 .. list-table::
    :header-rows: 1
@@ -699,15 +841,15 @@ These are the macros of the build with the descriptor and the budget, as
    * - detect
      - DoG line buffer
      - 256 x 680
-     - fakeregfile_128x64
-     - 22
-     - 6,054
+     - fakeregfile_32x46
+     - 120
+     - 9,890
    * - detect
      - candidate queue
      - 64 x 2,153
-     - fakeregfile_64x64
-     - 34
-     - 7,797
+     - fakeregfile_32x46
+     - 94
+     - 7,747
    * - refine
      - snapshots
      - 32 x 1,989
@@ -717,21 +859,21 @@ These are the macros of the build with the descriptor and the budget, as
    * - refine
      - results
      - 64 x 216
-     - fakeregfile_64x64
-     - 4
-     - 917
+     - fakeregfile_32x46
+     - 10
+     - 824
    * - select
      - keypoint store
      - 384 x 211
-     - fakeregfile_128x64
-     - 12
-     - 3,302
+     - fakeregfile_32x46
+     - 60
+     - 4,945
    * - seq
-     - keypoint queue
-     - 512 x 227
-     - fakeregfile_128x64
-     - 16
-     - 4,403
+     - keypoint queue, two halves
+     - 2 x 256 x 243
+     - fakeram7_256x256
+     - 2
+     - 5,504
    * - window
      - banks
      - 16 x 760 x 192
@@ -747,9 +889,9 @@ These are the macros of the build with the descriptor and the budget, as
    * - fetch
      - read buffer
      - 128 x 128
-     - fakeregfile_128x64
-     - 2
-     - 550
+     - fakeregfile_32x46
+     - 12
+     - 989
    * - fetch
      - base writer beats
      - 32 x 144
@@ -765,15 +907,15 @@ These are the macros of the build with the descriptor and the budget, as
    * - merge
      - copy buffer
      - 72 x 128
-     - fakeregfile_128x64
-     - 2
-     - 550
+     - fakeregfile_32x46
+     - 9
+     - 742
    * - all
      -
      -
      -
-     - 203
-     - 194,614
+     - 418
+     - 201,681
 
 The snapshot store leaves out the box's corners, so every column of its
 tiling is read and synthesis keeps each macro of the RTL. The window banks use 192 of the 256 bits of each word, which is why their
@@ -799,7 +941,7 @@ under 1 kbit are left out.
    * - desc
      - header FIFO
      - 8 x 128
-   * - seq
+   * - select
      - candidate rows
      - 64 x 44, 64 x 16
    * - detect
@@ -816,6 +958,16 @@ under 1 kbit are left out.
 ``i_push``, ``i_data``, ``o_full``, ``i_pop``, ``o_data``, ``o_empty`` and
 ``o_count``. Pushing when full and popping when empty are assertion
 failures.
+
+A FIFO of up to 4,096 bits is held in flops. A larger one keeps its entries
+in RAM behind a two-entry head queue, which is refilled a clock ahead of the
+pops, so ``o_empty`` is high only when the FIFO holds nothing. Where each
+half of the store would exceed 4,096 bits, the store is two ``skr_ram_sp``
+halves by pointer parity, with an even number of slots so that reads and
+writes both alternate between the halves. A write into the half being read
+in that clock is held for one clock in a side register and written back in
+the next clock, when that half is free. Timing at the ports is the same as
+with a two-port store. The keypoint queue is the only FIFO built this way.
 
 Timing between units
 --------------------
@@ -880,8 +1032,11 @@ synthesis every clock is ideal. After it, an ideal ``unit_clk`` would leave
 every input to be padded for hold by the whole tree latency, so the
 neighbour's flops are taken to have this unit's own insertion delay, the
 largest for setup and the least for hold. ``syn/port_latency.tcl`` measures
-both over the clock pins of the flops and macros (the largest comes from
-WC, the least from BC) and then sets the port delays as follows:
+both over the clock pins of the flops (the largest comes from WC, the
+least from BC) and then sets the port delays as follows. RAM macros are
+left out, because a unit output leaves from a flop and a macro's clock pin
+can sit far earlier on the tree than any flop (38.7 ps against about 90 ps
+in the fetcher), which would pad every input for hold by the difference.
 
 - Each unit input is timed from the clock pin of the latest flop for setup
   and of the earliest flop for hold, given as a reference pin, so every

@@ -82,6 +82,15 @@ runs, added over the runs (seed 1 took 1,824 s and 1,511 s, and
 ``test-top`` alone on one job 1,264 s). On the eight cores of the checks
 that is about seven minutes more.
 
+For planning a regress, the list of 82 tests on seed 1 at two jobs, with
+the machine's load average near 30 on eight cores, took 2,083 s of
+simulator runs (25.4 s a test, 91 s at most) in 1,043 s of wall time
+(``test-top``), and 3,325 s of Verilator runs (40.5 s a test, 220 s at
+most) in 2,505 s of wall time with its three builds
+(``test-top-verilator``). A seed of both simulators is then about 5,400 s
+of runs, so six to ten seeds take 9 to 15 hours on one job and about 1.1
+to 1.9 hours on eight under such a load.
+
 The last regress ran seeds 1 to 4 (``make regress SEEDS=4``, 632 runs).
 
 .. list-table::
@@ -187,7 +196,8 @@ are not in the build yet.
        read throughput with writes streaming
    * - ``test-select``
      - kept keypoints in order and both drop counts of the budget and
-       cap-only builds against a reference of the selection rule, with
+       cap-only builds of the selector core against a reference of the
+       selection rule, with
        ties, dense tiles, stalls and a flush in mid-stream. The selector
        control and the keypoint queue run beside them, each against a
        reference of its own rules in every clock (rows done, stripe end,
@@ -197,7 +207,8 @@ are not in the build yet.
        which a surviving tile count would cut short. The candidate rows
        run beside them too, against a reference of the candidates held
        from detection to result (stripe base, reserve, oldest candidate,
-       idle), with both lists filling and flushes in mid-traffic
+       idle), with both lists filling and flushes in mid-traffic. The
+       selector unit around these parts runs only in the top-level tests
    * - ``test-orient``, ``test-desc``
      - orientation jobs and whole records exactly against the model, with
        plateaus, flat frames, border keypoints, rotated lattices and every
@@ -220,6 +231,12 @@ are not in the build yet.
      - four octaves whose last octave has an odd height: 16x9, where no
        candidate fits the border rule, 16x11 with a keypoint in its only
        candidate row, and 48x27 with ten keypoints, the lowest at row 21
+   * - ``frame_pyramid_208x216_s64``, ``_s128``
+     - four octaves of ``pyramid_384x216`` cropped to 208 columns. Octave 3
+       is 26 columns wide, so its rows carry 69 pixel pairs and the filter
+       bank ends each of them with a write-back in its side register. No
+       other octave of the frame has an odd count, and ``+ODD_PAIRS=3``
+       checks that from the frame's geometry
    * - ``frame_checker_64x64_octaves4_s64``, ``_s512``
      - the smallest frame with four octaves, whose last octave is 8x8
    * - ``frame_checker10_128x64_octaves2``, ``_octaves4``
@@ -301,10 +318,11 @@ are not in the build yet.
      - an abort between the two bursts of a record split at 4 KB, whose
        second burst must still go out
    * - ``meet_frame_begin``
-     - a ``CONTRAST`` write in the clock a frame begins, one clock before
-       and one clock after. A staged write and the ``START`` right behind
-       it fix the begin by the settle rule. The records show which value
-       the frame used (the new one only for the write one clock before),
+     - a ``CONTRAST`` write in the clock a frame begins, two clocks and one
+       clock before and one clock after. A staged write and the ``START``
+       right behind it fix the begin by the settle rule. The records show
+       which value the frame used (the new one only for the write two
+       clocks before),
        ``CONTRAST`` reads back the new value, and the frame after the
        write in the begin clock uses the new value
    * - ``meet_done_w1c``, ``meet_ring_rd``
@@ -607,8 +625,9 @@ as soon as the previous one has left.
        dropped and counted
      - k-induction, depth 2, with the cap of 16 and a queue of 4
    * - ``skr_kp_queue``, bound
-     - never more than 3 x columns x cap keypoints queued, and a push never
-       finds the queue full
+     - never more than 3 x columns x cap keypoints held in the push
+       register, the FIFO and the output register together, and a push
+       never finds the queue full
      - k-induction, depth 2, with a cap of 1, stripes of 2 tile columns and
        64 rows, an 8-bit row counter and a queue of 8 (bound 6)
 

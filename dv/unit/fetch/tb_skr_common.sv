@@ -23,12 +23,14 @@ module tb_skr_common;
     rst_n <= 1'b1;
     repeat (NUM_CYCLES) @(posedge clk);
     if (u_fifo_flops.full_cycles == 0 || u_fifo_ram.full_cycles == 0 ||
-        u_fifo_ram_pow2.full_cycles == 0)
+        u_fifo_ram_pow2.full_cycles == 0 || u_fifo_halves.full_cycles == 0 ||
+        u_fifo_halves_odd.full_cycles == 0 || u_fifo_two_port.full_cycles == 0)
       errors++;
     errors += shape_errors;
     // A flush must have met a FIFO holding entries, with a push or pop in the same clock.
     if (u_fifo_flops.busy_flushes == 0 || u_fifo_ram.busy_flushes == 0 ||
-        u_fifo_ram_pow2.busy_flushes == 0)
+        u_fifo_ram_pow2.busy_flushes == 0 || u_fifo_halves.busy_flushes == 0 ||
+        u_fifo_halves_odd.busy_flushes == 0 || u_fifo_two_port.busy_flushes == 0)
       errors++;
     if (errors == 0) $display("PASS tb_skr_common");
     else $fatal(1, "FAIL tb_skr_common: %0d errors", errors);
@@ -58,14 +60,14 @@ module tb_skr_common;
     check_shape("window bank", 760, 192, 1'b0, skr_ram_pkg::FAKERAM7_256X256, 3);
     check_shape("window staging", 296, 96, 1'b0, skr_ram_pkg::FAKERAM_256X128, 2);
     check_shape("base line half", 156, 960, 1'b0, skr_ram_pkg::FAKERAM7_256X256, 4);
-    check_shape("DoG line", 256, 680, 1'b1, skr_ram_pkg::FAKEREGFILE_128X64, 22);
-    check_shape("candidate queue", 64, 2153, 1'b1, skr_ram_pkg::FAKEREGFILE_64X64, 34);
+    check_shape("DoG line", 256, 680, 1'b1, skr_ram_pkg::FAKEREGFILE_32X46, 120);
+    check_shape("candidate queue", 64, 2153, 1'b1, skr_ram_pkg::FAKEREGFILE_32X46, 94);
     check_shape("snapshots", 32, 2125, 1'b1, skr_ram_pkg::FAKEREGFILE_32X46, 47);
-    check_shape("refine results", 64, 216, 1'b1, skr_ram_pkg::FAKEREGFILE_64X64, 4);
-    check_shape("keypoint queue", 512, 227, 1'b1, skr_ram_pkg::FAKEREGFILE_128X64, 16);
+    check_shape("refine results", 64, 216, 1'b1, skr_ram_pkg::FAKEREGFILE_32X46, 10);
+    check_shape("keypoint queue", 512, 227, 1'b1, skr_ram_pkg::FAKEREGFILE_32X46, 80);
     check_shape("merge keys", 5462, 36, 1'b0, skr_ram_pkg::FAKERAM7_2048X39, 3);
     check_shape("merge keys one a word", 16384, 12, 1'b0, skr_ram_pkg::FAKERAM_512X8, 64);
-    check_shape("merge copy", 72, 128, 1'b1, skr_ram_pkg::FAKEREGFILE_128X64, 2);
+    check_shape("merge copy", 72, 128, 1'b1, skr_ram_pkg::FAKEREGFILE_32X46, 9);
     check_shape("merge copy one-port", 72, 128, 1'b0, skr_ram_pkg::FAKERAM7_128X64, 2);
   end
 
@@ -92,6 +94,35 @@ module tb_skr_common;
       .DEPTH(128),
       .WIDTH(128)
   ) u_fifo_ram_pow2 (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_errors()
+  );
+
+  // Halves of 2,304 bits would be flops, so this one stays in a two-port RAM.
+  tb_fifo_check #(
+      .DEPTH(33),
+      .WIDTH(144)
+  ) u_fifo_two_port (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_errors()
+  );
+
+  // Halves of 5,000 and 4,500 bits, each over the flop limit, so these are one-port halves.
+  tb_fifo_check #(
+      .DEPTH(100),
+      .WIDTH(100)
+  ) u_fifo_halves (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_errors()
+  );
+
+  tb_fifo_check #(
+      .DEPTH(101),
+      .WIDTH(90)
+  ) u_fifo_halves_odd (
       .i_clk(clk),
       .i_rst_n(rst_n),
       .o_errors()
@@ -154,17 +185,21 @@ module tb_skr_common;
 
   always @(posedge clk) begin
     errors = u_fifo_flops.errors + u_fifo_ram.errors + u_fifo_ram_pow2.errors +
+        u_fifo_halves.errors + u_fifo_halves_odd.errors + u_fifo_two_port.errors +
         u_sp_flops.errors + u_sp_macro_deep.errors + u_sp_macro_wide.errors + u_sp_macro_rows.errors +
         u_1r1w_flops.errors + u_1r1w_macro.errors;
   end
 
   final begin
-    $display("fifo clocks full: %0d %0d %0d", u_fifo_flops.full_cycles, u_fifo_ram.full_cycles,
-             u_fifo_ram_pow2.full_cycles);
-    $display("fifo flushes with entries: %0d %0d %0d", u_fifo_flops.busy_flushes,
-             u_fifo_ram.busy_flushes, u_fifo_ram_pow2.busy_flushes);
-    $display("fifo pops: %0d %0d %0d, ram reads: %0d %0d %0d %0d %0d", u_fifo_flops.pops,
-             u_fifo_ram.pops, u_fifo_ram_pow2.pops, u_sp_flops.reads, u_sp_macro_deep.reads,
+    $display("fifo clocks full: %0d %0d %0d %0d %0d %0d", u_fifo_flops.full_cycles,
+             u_fifo_ram.full_cycles, u_fifo_ram_pow2.full_cycles, u_fifo_two_port.full_cycles,
+             u_fifo_halves.full_cycles, u_fifo_halves_odd.full_cycles);
+    $display("fifo flushes with entries: %0d %0d %0d %0d %0d %0d", u_fifo_flops.busy_flushes,
+             u_fifo_ram.busy_flushes, u_fifo_ram_pow2.busy_flushes, u_fifo_two_port.busy_flushes,
+             u_fifo_halves.busy_flushes, u_fifo_halves_odd.busy_flushes);
+    $display("fifo pops: %0d %0d %0d %0d %0d %0d, ram reads: %0d %0d %0d %0d %0d",
+             u_fifo_flops.pops, u_fifo_ram.pops, u_fifo_ram_pow2.pops, u_fifo_two_port.pops,
+             u_fifo_halves.pops, u_fifo_halves_odd.pops, u_sp_flops.reads, u_sp_macro_deep.reads,
              u_sp_macro_wide.reads, u_1r1w_flops.reads, u_1r1w_macro.reads);
   end
 
