@@ -14,7 +14,7 @@ SELECT_RTL := rtl/pkg/skr_pkg.sv rtl/refine/skr_refine_pkg.sv $(wildcard rtl/com
   rtl/seq/skr_select_ctrl.sv rtl/seq/skr_kp_queue.sv \
   rtl/seq/skr_cand_rows.sv \
   $(wildcard dv/formal/*_props.sv dv/formal/props_bind.sv dv/formal/props.f)
-SELECT_TB := $(wildcard $(SELECT_UNIT_DIR)/*.sv) $(SELECT_LIST)
+SELECT_TB := $(wildcard $(SELECT_UNIT_DIR)/*.sv $(SELECT_UNIT_DIR)/*.svh) $(SELECT_LIST)
 SELECT_PLUSARGS = +SEED=$(SELECT_SEED)
 
 # A run passes when it exits 0 and its summary line counts checks and no failure.

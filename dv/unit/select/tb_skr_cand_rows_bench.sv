@@ -9,15 +9,14 @@ module tb_skr_cand_rows_bench (
 
   import skr_pkg::*;
 
-  localparam int ROW_COUNT_W = 16;
+  localparam string BENCH = "tb_skr_cand_rows";
+
+  `include "tb_skr_bench.svh"
+
   localparam int QUEUE_DEPTH = 8;  // small, so that both lists fill
   localparam int REFINE_DEPTH = 4;
-  localparam int REACH = 34;
-  localparam int MAX_REPORTS = 20;
   localparam int CASES = 40;
   localparam int CASE_CLOCKS = 1500;
-
-  typedef logic [ROW_COUNT_W-1:0] row_count_t;
 
   // SIGNALS
   logic       flush;
@@ -68,9 +67,6 @@ module tb_skr_cand_rows_bench (
   } cand_t;
 
   // STATE
-  int passed = 0;
-  int failed = 0;
-  int case_id = 0;
   row_count_t queued[$];  // stripe bases of detected candidates not yet taken
   dim_t queued_y[$];  // their rows, offered on i_cand_y once at the head
   cand_t refining[$];  // candidates in the refiner
@@ -80,16 +76,17 @@ module tb_skr_cand_rows_bench (
   int full_clocks = 0;
   int busy_flushes = 0;
 
-  // Traffic of the running case, in percent
+  // Traffic of the running case and of the four modes, in percent (detection, offer, take, result)
+  localparam int TRAFFIC[4][4] = '{
+      '{50, 80, 80, 60},
+      '{90, 30, 50, 80},
+      '{70, 90, 90, 10},
+      '{10, 60, 40, 40}
+  };
   int detect_percent = 50;
   int offer_percent = 50;
   int take_percent = 50;
   int result_percent = 50;
-
-  function automatic void fail(string message);
-    failed++;
-    if (failed <= MAX_REPORTS) $error("tb_skr_cand_rows: %s", message);
-  endfunction
 
   // REFERENCE
   // The oldest candidate reads rows from its detected row less the reach, and
@@ -234,32 +231,10 @@ module tb_skr_cand_rows_bench (
 
   // CASES
   task automatic set_traffic(int traffic);
-    case (traffic)
-      0: begin
-        detect_percent = 50;
-        offer_percent  = 80;
-        take_percent   = 80;
-        result_percent = 60;
-      end
-      1: begin
-        detect_percent = 90;
-        offer_percent  = 30;
-        take_percent   = 50;
-        result_percent = 80;
-      end
-      2: begin
-        detect_percent = 70;
-        offer_percent  = 90;
-        take_percent   = 90;
-        result_percent = 10;
-      end
-      default: begin
-        detect_percent = 10;
-        offer_percent  = 60;
-        take_percent   = 40;
-        result_percent = 40;
-      end
-    endcase
+    detect_percent = TRAFFIC[traffic][0];
+    offer_percent  = TRAFFIC[traffic][1];
+    take_percent   = TRAFFIC[traffic][2];
+    result_percent = TRAFFIC[traffic][3];
   endtask
 
   initial begin
@@ -271,8 +246,7 @@ module tb_skr_cand_rows_bench (
     cand_take = 1'b0;
     cand_y = '0;
     res_take = 1'b0;
-    wait (i_rst_n === 1'b1);
-    @(negedge i_clk);
+    wait_reset();
     for (int index = 0; index < CASES; index++) begin
       int flush_at;
       case_id++;
@@ -310,8 +284,5 @@ module tb_skr_cand_rows_bench (
     if (busy_flushes == 0) fail("no flush met candidates inside");
     o_done = 1'b1;
   end
-
-  assign o_passed = passed;
-  assign o_failed = failed;
 
 endmodule

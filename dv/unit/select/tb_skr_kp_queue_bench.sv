@@ -9,17 +9,16 @@ module tb_skr_kp_queue_bench (
 
   import skr_pkg::*;
 
-  localparam int ROW_COUNT_W = 16;
+  localparam string BENCH = "tb_skr_kp_queue";
+
+  `include "tb_skr_bench.svh"
+
   localparam int DEPTH = 512;
-  localparam int REACH = 34;
   localparam int DETECT_LAG = 8;  // stored rows between a keypoint's row and its arrival
   localparam int HOLD_SLACK = 11;  // the window stores at most this far past the head's need
-  localparam int MAX_REPORTS = 20;
   localparam int ROUNDS = 3;
   localparam int TRAFFIC_MODES = 4;
   localparam int WATCHDOG_CLOCKS = 100000;
-
-  typedef logic [ROW_COUNT_W-1:0] row_count_t;
 
   // SIGNALS
   logic       flush;
@@ -73,9 +72,6 @@ module tb_skr_kp_queue_bench (
   } entry_t;
 
   // STATE
-  int passed = 0;
-  int failed = 0;
-  int case_id = 0;
   longint cycle = 0;
   entry_t stream[$];  // keypoints of the case in arrival order
   int next_push = 0;
@@ -97,17 +93,12 @@ module tb_skr_kp_queue_bench (
   int flushes = 0;
   int busy_flushes = 0;
   int cap_restarts = 0;
-  bit check_after_flush = 0;
 
-  // Traffic of the running case, in percent
+  // Traffic of the running case and of the four modes, in percent (push, ready, advance)
+  localparam int TRAFFIC[4][3] = '{'{100, 100, 100}, '{60, 30, 50}, '{90, 5, 90}, '{30, 80, 10}};
   int push_percent = 100;
   int ready_percent = 100;
   int advance_percent = 100;
-
-  function automatic void fail(string message);
-    failed++;
-    if (failed <= MAX_REPORTS) $error("tb_skr_kp_queue: %s", message);
-  endfunction
 
   // REFERENCE
   // A keypoint detected at row y of a stripe with base B may leave once the
@@ -245,14 +236,7 @@ module tb_skr_kp_queue_bench (
       bit load;
       entry_t entry;
 
-      if (check_after_flush) begin
-        check_after_flush = 0;
-        if (!idle || kp_valid || reserve_valid || ori_first_row !== reset_ori_first_row) begin
-          fail($sformatf("case %0d: not back to the reset state after the flush", case_id));
-        end else begin
-          passed++;
-        end
-      end
+      check_flushed(!idle || kp_valid || reserve_valid || ori_first_row !== reset_ori_first_row);
 
       if (kp_valid !== out_valid) begin
         fail($sformatf(
@@ -309,7 +293,7 @@ module tb_skr_kp_queue_bench (
           passed++;
         end
         held_base = out_entry.first_row;
-        ori_base = out_entry.first_row;
+        ori_base  = out_entry.first_row;
         out_valid = 0;
         held_until.push_back(cycle + longint'($urandom_range(1, 40)));
         seen_pops++;
@@ -322,7 +306,7 @@ module tb_skr_kp_queue_bench (
       pend_valid = 0;
 
       // push, whose drop pulse leaves a clock later
-      drop_due = 0;
+      drop_due   = 0;
       if (push_valid) begin
         entry.kp = push_kp;
         entry.first_row = push_first_row;
@@ -349,9 +333,9 @@ module tb_skr_kp_queue_bench (
         expected_pops -= queued.size() + int'(out_valid) + int'(pend_valid);
         pend_valid = 0;
         if (drop_due) expected_drops--;
-        drop_due = 0;
+        drop_due  = 0;
         out_valid = 0;
-        ori_base = reset_ori_first_row;
+        ori_base  = reset_ori_first_row;
         queued.delete();
         tile_count.delete();
         held_until.delete();
@@ -362,28 +346,9 @@ module tb_skr_kp_queue_bench (
 
   // CASES
   task automatic set_traffic(int traffic);
-    case (traffic)
-      0: begin
-        push_percent = 100;
-        ready_percent = 100;
-        advance_percent = 100;
-      end
-      1: begin
-        push_percent = 60;
-        ready_percent = 30;
-        advance_percent = 50;
-      end
-      2: begin
-        push_percent = 90;
-        ready_percent = 5;
-        advance_percent = 90;
-      end
-      default: begin
-        push_percent = 30;
-        ready_percent = 80;
-        advance_percent = 10;
-      end
-    endcase
+    push_percent = TRAFFIC[traffic][0];
+    ready_percent = TRAFFIC[traffic][1];
+    advance_percent = TRAFFIC[traffic][2];
   endtask
 
   task automatic start_case(int traffic, bit cap, row_count_t first_base, bit dense_first_row);
@@ -489,8 +454,7 @@ module tb_skr_kp_queue_bench (
     newest_row = '1;
     kp_ready = 1'b0;
     ori_idle = 1'b1;
-    wait (i_rst_n === 1'b1);
-    @(negedge i_clk);
+    wait_reset();
     reset_ori_first_row = ori_first_row;
     for (int round = 0; round < ROUNDS; round++) begin
       for (int traffic = 0; traffic < TRAFFIC_MODES; traffic++) begin
@@ -506,8 +470,5 @@ module tb_skr_kp_queue_bench (
     if (cap_restarts == 0) fail("no flush met a tile row in use");
     o_done = 1'b1;
   end
-
-  assign o_passed = passed;
-  assign o_failed = failed;
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+.
 -F ../../../rtl/macros/macros.f
 ../../../rtl/pkg/skr_pkg.sv
 -F ../../../rtl/common/common.f

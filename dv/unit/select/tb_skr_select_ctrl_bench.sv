@@ -9,15 +9,14 @@ module tb_skr_select_ctrl_bench (
 
   import skr_pkg::*;
 
-  localparam int ROW_COUNT_W = 16;
-  localparam int REACH = 34;
+  localparam string BENCH = "tb_skr_select_ctrl";
+
+  `include "tb_skr_bench.svh"
+
   localparam int DETECT_LAG = 8;
   localparam int TILE_ROW_W = DIM_W - $clog2(TILE_H);
-  localparam int MAX_REPORTS = 20;
   localparam int CASES = 24;
   localparam int CASE_CLOCKS = 3000;
-
-  typedef logic [ROW_COUNT_W-1:0] row_count_t;
 
   // SIGNALS
   logic                        flush;
@@ -69,9 +68,6 @@ module tb_skr_select_ctrl_bench (
   );
 
   // STATE
-  int passed = 0;
-  int failed = 0;
-  int case_id = 0;
   row_count_t ref_base = '0;  // stripe of the keypoints inside
   bit ref_open = 0;  // a keypoint of that stripe was taken and its stripe end not given
   row_count_t reset_first_row;
@@ -82,13 +78,7 @@ module tb_skr_select_ctrl_bench (
   int stripe_ends = 0;
   int flushes = 0;
   int open_flushes = 0;
-  bit check_after_flush = 0;
   bit running = 0;
-
-  function automatic void fail(string message);
-    failed++;
-    if (failed <= MAX_REPORTS) $error("tb_skr_select_ctrl: %s", message);
-  endfunction
 
   // REFERENCE
   // Rows are counted from the stripe base B of the keypoints inside. Every row up
@@ -160,14 +150,7 @@ module tb_skr_select_ctrl_bench (
   // MONITOR
   always @(posedge i_clk) begin
     if (i_rst_n && running) begin
-      if (check_after_flush) begin
-        check_after_flush = 0;
-        if (first_row !== reset_first_row || stripe_end || acc_allow !== select_idle) begin
-          fail($sformatf("case %0d: not back to the reset state after the flush", case_id));
-        end else begin
-          passed++;
-        end
-      end
+      check_flushed(first_row !== reset_first_row || stripe_end || acc_allow !== select_idle);
 
       if (acc_allow !== want_allow()) begin
         fail($sformatf("case %0d: allow %b, expected %b", case_id, acc_allow, want_allow()));
@@ -253,8 +236,7 @@ module tb_skr_select_ctrl_bench (
     select_idle = 1'b1;
     oldest_row = '0;
     next_base = '0;
-    wait (i_rst_n === 1'b1);
-    @(negedge i_clk);
+    wait_reset();
     reset_first_row = first_row;
     newest_seen = newest_row;
     frame_h_seen = frame_h;
@@ -269,8 +251,5 @@ module tb_skr_select_ctrl_bench (
     if (stripe_ends == 0) fail("no stripe end");
     o_done = 1'b1;
   end
-
-  assign o_passed = passed;
-  assign o_failed = failed;
 
 endmodule
