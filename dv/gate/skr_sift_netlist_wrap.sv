@@ -1,4 +1,6 @@
 // Parameter shell that puts the synthesized netlist in place of skr_sift.
+// Its parameters and ports must mirror those of rtl/top/skr_sift.sv, because the
+// testbenches instantiate this shell as they do the RTL.
 module skr_sift
   import skr_pkg::*;
 #(
