@@ -131,7 +131,11 @@ whole list was not run again over seeds 3 and 4 after the change.
 The unit testbenches share ``dv/unit/common/skr_unit_pkg.sv``: the model's
 DPI calls, the set-up of a scene and its settings in the model, the pass
 and fail count with its closing line, and the AXI burst rule that the
-write subordinates check.
+write subordinates check. The selector control, keypoint queue and
+candidate rows benches of ``test-select`` also include
+``dv/unit/select/tb_skr_bench.svh``, which holds their pass and fail count,
+the report limit, the wait for reset and the check of the reset state in
+the first clock after a flush.
 
 Model checks
 ------------
@@ -523,8 +527,12 @@ every instance of their units, and ``dv/formal/props.f`` lists them. The
 top-level tests and the unit tests that hold a bound unit (fetch, merge,
 window, orientation, descriptor, refiner and selector) compile that list,
 in the simulator and in Verilator alike, so a property that fails in any
-of them fails the test. The capture proof of the detector has no property
-module, because its two properties are the capture control's own
+of them fails the test. The write arbiter, ring writer, staging writer and
+base writer proofs take their reset and the subordinate's rules from one
+environment, ``fv_axi_wr_env.sv``: a response comes only for a burst whose
+address and last beat were taken, and the ring writer's beats go only to a
+burst whose address was taken. The capture proof of the detector has no
+property module, because its two properties are the capture control's own
 assertions (``a_no_lost_candidate``) and the candidate queue's overflow
 assertion, which every detector and top-level test runs.
 
@@ -687,9 +695,13 @@ when it changes.
 The same holds for the staging writer, base writer and keypoint queue
 proofs (``fv_stage_write.sv``, ``fv_base_writer.sv``, ``fv_kp_queue.sv``),
 whose invariants tie the row buffer, burst registers, length queue and the
-queued entries to the property models. The burst shape of both writers is
-one property module, ``skr_wr_burst_props``, which keeps the lengths of the
-bursts one channel has finished ahead of the other. The window proofs
+queued entries to the property models. Both writers have one property
+module, ``skr_wr_burst_props``, whose ``WRITER`` parameter adds the row
+segments of the base writer or the record order of the staging writer to
+the burst shape. For the shape it keeps the lengths of the bursts one
+channel has finished ahead of the other. The staging proof removes the order
+checks (``a_stage_*``) from its shape task and assumes the shape checks
+(``a_burst_*``) in its order task. The window proofs
 replace the RAM wrapper by ``fv_ram_sp_free.sv``, whose read data is free in
 every clock, because the bank rule does not depend on the data. The
 plan derives the queue bound from queued keypoints lying within 44
