@@ -30,7 +30,7 @@ gate-xreset-rtl: $(GATE_BUILD)/xreset_rtl.result
 # of the netlist with the reset of GATE_PLANT_FLOP removed runs the same
 # testbench, and this target passes only when that run fails on the flop's
 # output.
-GATE_PLANT_FLOP ?= u_wr_arb\.awvalid_r\$$
+GATE_PLANT_FLOP ?= u_wr_arb\.u_core\.awvalid_r\$$
 GATE_PLANT_OUTPUT ?= o_axi_awvalid
 GATE_PLANT_DIR := $(GATE_BUILD)/planted
 
