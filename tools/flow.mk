@@ -189,6 +189,12 @@ PNR_DIR := $(BUILD)/pnr
 # with shared halos the detector's queue macros faced their pins across 2 um
 # gaps that the router could not enter.
 PNR_MACRO_PLACER_ARGS := -use_full_halo
+# The record merge's clock tree is held to 60 ps of skew. Left free, it
+# clocked the copy buffer macros about 250 ps ahead of the flops, and every
+# input then needed that much hold padding against the earliest clock pin,
+# past the hold repair's buffer limit. CTS_ARGS replaces the flow's whole
+# list, so the flow's two options come first.
+PNR_CTS_ARGS_merge := -sink_clustering_enable -repair_clock_nets -max_skew 60
 PNR_BLOCKS := axi_wr_arb base_writer ring_writer fetch filter_bank detect select kp_queue window \
   orient desc merge regs seq refine
 pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/skr_$(1)/base
@@ -216,6 +222,7 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	  SKR_TOP=skr_$* WORK_HOME=$(PNR_DIR)/$*/flow FLOW_HOME=$(FLOW_HOME) \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
 	  SKR_MACRO_PLACER_ARGS="$(PNR_MACRO_PLACER_ARGS)" \
+	  $(if $(PNR_CTS_ARGS_$*),CTS_ARGS="$(PNR_CTS_ARGS_$*)") \
 	  SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/syn/skr_$*.v finish > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -n 30 $(PNR_DIR)/$*/flow.log; echo "layout of skr_$*: FAILED"; exit 1; }
 	@echo $$(( $$(date +%s) - $$(cat $(PNR_DIR)/$*/start.txt) )) > $(PNR_DIR)/$*/seconds.txt
