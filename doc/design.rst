@@ -922,6 +922,13 @@ the extracted wires and sets the port delays again in the same way. Both
 measurements are kept among the layout reports (``4_port_latency.rpt`` and
 ``6_port_latency.rpt``), and the table of layout figures shows the second.
 
+Because every input is timed for hold from the earliest clock pin, a tree
+that clocks macros well ahead of the flops adds that difference to the hold
+padding of every input. The record merge's clock tree is therefore built
+with a skew limit of 60 ps over its flops and macros. Without the limit its
+copy buffer macros were clocked about 250 ps ahead of the flops, and the hold
+repair stopped at its buffer limit with hold missed by 125 ps at BC.
+
 A port that carries a setting held static through a pass (frame
 parameters, kernels, thresholds captured at frame start) may be excepted
 with a false path from the port. These exceptions are listed one per line,
