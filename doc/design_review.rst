@@ -375,7 +375,8 @@ top-level test reached.
        input's 35% is kept for the wire and the skew. Hold is budgeted
        apart from a skew limit of 50 ps between clock pins and a fastest
        clock-to-output of 30 ps at BC, so an input may change 20 ps before
-       its own edge and an output no earlier than 20 ps after it. Hold is
+       its own edge and an output no earlier than 20 ps before the
+       neighbour's edge. Hold is
        repaired in the receiving unit.
      - ``make pnr`` (every unit with the new budgets at WC and BC) and
        ``make synth`` (the whole-engine check)
@@ -388,12 +389,12 @@ top-level test reached.
        did not clear them. The refiner's ``fakeregfile_32x46`` arrays
        routed clean.
      - serious
-     - Each 1R1W array must use a shape that routes clean, chosen by area
-       and macro count among ``fakeregfile_32x46``, one-port macros split
-       by parity or bank, and flops for small arrays, with the throughput
-       of every unit kept. Open until the five units route with no
-       violation.
-     - ``make pnr`` (no router violation in any unit)
+     - Every 1R1W array now maps to ``fakeregfile_32x46``. The keypoint
+       queue, the only FIFO whose halves exceed the flop limit, is two
+       one-port ``fakeram7_256x256`` halves by pointer parity, with a side
+       register for a write that meets a read in its half. The engine
+       holds 416 macros instead of 203, and no unit lost throughput.
+     - ``make pnr`` (no router violation in any unit) and ``make perf``
    * - 29
      - A row with an odd number of column pairs puts one more access on a
        half of the filter bank's base line buffer than it has clocks, and
