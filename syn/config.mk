@@ -73,6 +73,11 @@ SKR_HOLD_MARGIN_skr_merge := 15
 # measured on them took about 11 ps off what the repair had left.
 SKR_HOLD_MARGIN_skr_window := 20
 
+# The register file's counter increment inputs missed hold at BC by 1.6 ps
+# once the insertion was measured on the extracted wires, 12.7 ps earlier
+# than at clock tree synthesis, where the repair had aimed at 10 ps.
+SKR_HOLD_MARGIN_skr_regs := 25
+
 export SETUP_SLACK_MARGIN ?= 0
 export HOLD_SLACK_MARGIN ?= $(or $(SKR_HOLD_MARGIN_$(DESIGN_NAME)),10)
 export TNS_END_PERCENT ?= 100
