@@ -19,13 +19,15 @@ Units and folders
    * - ``rtl/pkg``
      - ``skr_pkg``
    * - ``rtl/common``
-     - ``skr_fifo``, ``skr_ram_sp``, ``skr_ram_1r1w``
+     - ``skr_fifo``, ``skr_skid`` (two-entry register slice), ``skr_ram_sp``,
+       ``skr_ram_1r1w``
    * - ``rtl/macros``
      - simulation models of the ASAP7 fakeram and fakeregfile macros used
        by the RAM wrappers (never synthesized)
    * - ``rtl/fetch``
-     - ``skr_fetch`` (stripe reads), ``skr_ring_writer``, ``skr_base_writer``,
-       ``skr_axi_wr_arb``
+     - ``skr_fetch`` (stripe reads), ``skr_ring_writer`` (around
+       ``skr_ring_writer_core``), ``skr_base_writer``, ``skr_axi_wr_arb``
+       (around ``skr_axi_wr_core``)
    * - ``rtl/filter``
      - ``skr_filter_bank`` and its submodules
    * - ``rtl/detect``
@@ -36,7 +38,9 @@ Units and folders
    * - ``rtl/arith``
      - ``skr_cordic_vector``, ``skr_cordic_rotate``, ``skr_rsqrt``
    * - ``rtl/select``
-     - ``skr_select`` (tile cap and budget)
+     - ``skr_select`` (selector unit: candidate rows, control, waiting
+       results, core and output register), ``skr_select_core`` (tile cap and
+       budget)
    * - ``rtl/window``
      - ``skr_window`` (window memory)
    * - ``rtl/orient``
@@ -47,7 +51,8 @@ Units and folders
      - ``skr_seq`` (passes and stripes), ``skr_regs`` (APB4 register file
        and counters), ``skr_cfg_ranges`` (byte ranges for the start
        checks), ``skr_freeze``, ``skr_cand_rows`` (stripe bases and
-       rows of queued candidates), ``skr_kp_queue``, ``skr_select_ctrl``,
+       rows of queued candidates, inside ``skr_select``), ``skr_kp_queue``,
+       ``skr_select_ctrl`` (inside ``skr_select``),
        ``skr_row_retain`` (the window's retention row), ``skr_kp_record``
        (header-only records), ``skr_kp_count`` (accepted keypoints inside
        the keypoint path)
@@ -104,7 +109,8 @@ the AR and R signals (``o_axi_arvalid``, ``i_axi_arready``,
 ``o_axi_araddr``, ``o_axi_arlen``, ``i_axi_rvalid``, ``o_axi_rready``,
 ``i_axi_rid``, ``i_axi_rdata``, ``i_axi_rresp``, ``i_axi_rlast``);
 ``i_freeze``, ``o_pix_valid``, ``o_pix``. The constant AR fields are driven
-at the top.
+at the top. ``o_cmd_ready`` comes from registered state alone, and a command
+offered in a clock in which ``i_stop`` is high is not taken.
 
 Filter bank to detector
 -----------------------
@@ -120,11 +126,21 @@ y + 15 arrives.
 ``skr_detect`` takes ``i_freeze``, ``i_frame_w`` and ``i_frame_h`` (the
 octave size, static during a pass), ``i_octave``, ``i_contrast``,
 ``i_g_valid`` and ``i_g``. It gives ``o_freeze_req``, ``o_cand_pulse`` (one
-clock per detected candidate), ``o_idle``, and the candidate queue head
-``o_cand_valid``, ``o_cand`` (``cand_t``) with ``i_cand_ready``. The
-candidate queue holds 64 snapshots in SRAM and raises the freeze while
-fewer than 8 entries are free. Candidates enter it in the order of the
-algorithm specification.
+clock per detected candidate, in the clock after its write to the queue),
+``o_idle``, and the candidate queue head ``o_cand_valid``, ``o_cand``
+(``cand_t``) with ``i_cand_ready``. The candidate queue holds 64 snapshots
+and raises the freeze while fewer than 8 entries are free. Candidates enter
+it in the order of the algorithm specification.
+
+The head and its valid bit leave from registers. The RAM output behind the
+head holds the next entry, so a candidate can pass every clock, and the
+queue's count covers both. The queue registers ``i_cand_ready`` before it
+uses it, so a candidate passes in each clock in which ``o_cand_valid`` is
+high and ``i_cand_ready`` was high in the clock before. The refiner's ready
+also comes from a register, so no path runs from an input of one unit to an
+output of the other. ``skr_kp_path`` keeps the same ready one clock late for the
+selector unit, whose candidate rows count the candidates that pass. A candidate written in clock t is at the head from
+clock t + 3 on.
 
 The extremum flags of a column pair are known three shifts before the pair
 reaches capture, which is FREEZE_LAT + 1. The detector raises the freeze
@@ -137,22 +153,28 @@ in neighbouring lanes and levels, but capture takes six.
 Records and the ring writer
 ---------------------------
 
-The ring writer owns the ring's issued and visible indices, and the merge
-asks it for a slot in the clock of each pick (``i_slot_req``). It grants the
-slot (``o_slot_grant``) when the issued index plus one, modulo the size,
-differs from the live ``i_rd_index`` and no stop is raised, and the issued
-index then advances. A pick that finds the ring full gives an
-``o_drop_full`` pulse one clock later.
+The ring writer owns the ring's issued and visible indices. The merge asks
+it for a slot from a register in the clock after each pick
+(``i_slot_req``). The writer decides in that clock: the slot is taken when
+the issued index plus one, modulo the size, differs from the live
+``i_rd_index`` and no stop is raised, and the issued index then advances.
+The answer leaves from a register one clock later, as an ``o_slot_grant``
+pulse for a taken slot or an ``o_drop_full`` pulse for a full ring. A
+request refused for a stop gives neither pulse, and the merge then counts
+the record as never picked.
 
 Records of granted slots come later, in slot order, from the merge's copy
-buffer. ``i_rec_valid`` says that a whole record waits in the beat queue,
-``o_rec_take`` takes it, and its beats follow on ``i_beat_valid``,
+buffer. ``i_rec_valid`` says that a whole record waits in the beat queue.
+The writer reports each take on ``o_rec_take`` one clock after it takes
+the record, which is safe because the next take comes at least three
+clocks later. The beats follow on ``i_beat_valid``,
 ``o_beat_ready`` and ``i_beat_data``. The writer keeps the address of the
 oldest slot not yet written ready in a register, so a taken record has its
 first burst on AW in the next clock. A stop therefore never finds a taken
-record without its first burst, and records stay atomic. The beats pass
-straight on to W, so the next record's address can go out while the last
-one's beats still flow.
+record without its first burst, and records stay atomic. Beats enter a
+register slice on their way to W once the arbiter has taken their burst's
+address, so the next record's address can go out while the last one's
+beats still flow.
 
 The other ring rules are unchanged. The visible index advances when the last
 response of the next record arrives and every response of that record was
@@ -167,7 +189,19 @@ records.
 ``skr_axi_wr_arb`` merges the bursts of the base writer and of a record
 writer onto AW and W with one AWID. It keeps the owner of every issued
 burst in a FIFO and routes each B response to it, so B responses return in
-issue order. A burst's W beats follow its AW.
+issue order. A burst's W beats follow its AW. Every writer port is
+registered. The AW of each writer enters a ``skr_skid`` slice, whose ready
+comes from a flop. W beats pass the arbiter on to one slice in front of the
+bus, so a writer's W ready comes from the burst order and that slice's
+ready, and ``o_axi_w*`` leave from its registers. The B response reaches
+its writer one clock after the handshake on the bus. The slices add a
+clock of latency on AW and W and none of throughput.
+
+Every unit port of the record writers and of the arbiter therefore comes
+from a flop, or from flops through a gate or two, and no path runs from an
+input port to an output port. The cores (``skr_ring_writer_core``,
+``skr_axi_wr_core``) hold the logic of the rules and are what the formal
+proofs check.
 
 Record merge
 ------------
@@ -204,7 +238,8 @@ halves.
        first stored row of the stripe
    * - ``o_slot_req``, ``i_slot_grant``
      - out, in
-     - ring slot asked for at each pick
+     - ring slot asked for in the clock after each pick, and its grant one
+       clock later
    * - ``o_copy_valid``, ``i_copy_take``, ``o_beat_*``
      - out
      - records of granted slots to the ring writer
@@ -273,12 +308,14 @@ clocks from one pick to the next.
    * - clock
      - step
    * - 0
-     - pick, ring slot asked for, tree tokens cleared
+     - pick, tree tokens cleared
    * - 1
-     - the segment's head and last position are read from the table
+     - ring slot asked for, and the segment's head and last position are
+       read from the table
    * - 2
-     - the head moves to the next lane, or to lane 0 of the next word, and
-       the key store reads the word that holds it
+     - the ring writer's answer arrives and a granted record's staging index
+       is queued, the head moves to the next lane, or to lane 0 of the next
+       word, and the key store reads the word that holds it
    * - 3
      - the row is taken from its lane, and it and the valid bit are written
        back
@@ -307,7 +344,9 @@ All reads use one ARID, so bursts return in order, and records take their
 slots in that order. Beats therefore land in the copy buffer (72 beats of
 128 bits behind ``skr_ram_1r1w``) at consecutive addresses, and leave it
 in the same order as soon as they land and the beat queue has room. The
-beat queue holds 20 beats in flops, one record on W and the next. A slot is
+beat queue holds 20 beats in flops, one record on W and the next, and its
+head leaves through a two-beat register slice, because the queue's read
+multiplexer is too slow to drive the port. A slot is
 freed with its last beat, and the record is offered to the ring writer once
 all its beats are in the queue. A record whose read returned an error is
 never offered, because the error raises the stop first.
@@ -323,8 +362,8 @@ Phases and ports
 The sequencer runs a merge phase after the staging phase of every pass,
 once the last stripe has ended and every unit and bus writer has been idle
 for four clocks. ``o_merge`` is high in the phase, and ``o_merge_phase``
-stays high from the merge start until the next pass or the end of the
-frame, stop path included. The next pass, or the end of the frame, follows
+stays high from the clock after the merge start until the next pass or the
+end of the frame, stop path included. The next pass, or the end of the frame, follows
 when the merge is no longer busy and every write has its response.
 
 Staging writes and ring writes never overlap in time, because the merge
@@ -348,8 +387,9 @@ one.
 Keypoint path
 -------------
 
-The refiner hands accepted keypoints (``keypoint_t``) to the keypoint queue
-and from there, in detection order, to the orientation unit. The
+The refiner hands its results to the selector, which passes the kept
+keypoints (``keypoint_t``) to the keypoint queue and from there, in
+detection order, to the orientation unit. The
 orientation unit hands one ``ori_job_t`` per peak, in ascending bin order,
 to the descriptor unit, which builds the record. In the build without the
 descriptor the orientation job goes straight to the header-only formatter ``skr_kp_record``.
@@ -400,7 +440,16 @@ the clamp to the octave applied in the window memory). The four points of
 a request are the 2x2 group (i, j), (i + 1, j), (i, j + 1), (i + 1, j + 1)
 in that order. Responses return in request order and cannot be refused, so
 a requester issues only reads it has room for. The port serves descriptor
-requests first and orientation requests second.
+requests first and orientation requests second. Each ready comes from a
+flop. A request that cannot enter the read pipeline in the clock it is
+taken, because the bank stage waits or the other port goes first, waits in
+a two-entry queue of its port, and a request that meets an empty queue goes
+straight on, so a port that is not held takes a request every clock.
+
+In the build without the descriptor, ``skr_kp_record`` registers each
+header and takes a job while its skid register is empty. A job taken while
+the record stalls waits there, so the job ready does not follow
+``i_rec_ready`` in the same clock.
 
 Refiner and shared arithmetic
 -----------------------------
@@ -413,10 +462,21 @@ singular, 4 unstable), the detected level and a ``keypoint_t``, whose fields
 are defined for the first three outcomes. One fit enters its 28-stage
 pipeline a clock. The move and the level range test of a finished fit are
 registered before the relocation is decided, so a relocated candidate's
-second fit enters two clocks after its first fit leaves, holding the input
-for that clock. Up to 64 candidates can be inside, and later results wait
-behind a relocated one. ``i_contrast`` and ``i_edge_ratio`` must hold while
-a candidate is inside.
+second fit enters two clocks after its first fit leaves, and no candidate
+is accepted in that clock. Up to 64 candidates can be inside, and later
+results wait behind a relocated one. ``i_contrast`` and ``i_edge_ratio``
+must hold while a candidate is inside.
+
+``o_cand_ready`` is a register decided a clock ahead. A ready in clock t
+accepts the candidate that is valid in clock t + 1, and ``skr_kp_path``
+registers the ready as the queue does to count the candidates taken. The
+refiner gives no ready for the clock of a second fit, and it counts the two
+readies still open against its 64 slots. A snapshot is written to the
+store a clock after acceptance from a register, so the candidate port
+reaches only flops and the stencil of the first fit. The store holds the
+117 samples of the box that a stencil can read. A fit reads at most two
+axes off its centre, which moves by at most one sample, so the eight
+corners of the box are never read and are not stored.
 
 ``skr_recip`` (13 clocks), ``skr_rsqrt`` (17 clocks) and the CORDIC pair
 ``skr_cordic_vector`` and ``skr_cordic_rotate`` (15 clocks, ``LANES``
@@ -434,7 +494,7 @@ search, which keeps the responses that cannot be refused safe under any
 output stall. It emits one job per peak and pulses ``o_drop_no_peak`` for a
 keypoint without one.
 
-``skr_select`` takes accepted keypoints in detection order and decides
+``skr_select_core`` takes accepted keypoints in detection order and decides
 before the keypoint queue, so the queue holds kept keypoints only. With the
 budget off it keeps the first 16 of each tile and releases them four clocks
 later. With the budget N on it keeps at most N keypoints a tile for up to
@@ -446,7 +506,7 @@ pass. ``i_rows_done`` covers the keypoints taken up to the same clock and
 must come to cover every row whose keypoints are all taken without waiting
 for a later keypoint. A stripe end is given at the end of every stripe and
 pass. ``BUDGET`` must hold while the selector is busy. While it is not idle,
-the selector gives on ``o_oldest_row`` the tile row of the oldest keypoint
+the core gives on ``o_oldest_row`` the tile row of the oldest keypoint
 it holds, searched from its output queue back to its first stage.
 
 ``skr_window`` stores G1, G2 and G3 of the running octave as 2x2 quads, one
@@ -461,12 +521,19 @@ in the banks, and a requester may read rows up to it. A requester marks
 each keypoint with B when it is detected and gives B in every request,
 because rows of two or three stripes can sit in the window together. The
 orientation and descriptor units take B on ``i_first_row``, which must hold
-while they have keypoints inside, and copy it into their requests. Storing the pair that holds row n
+while they have keypoints inside. The orientation unit registers it when a
+keypoint's reads start and the descriptor unit with each request, so B
+never passes from the input to a request port in the same clock.
+Storing the pair that holds row n
 overwrites rows n - 80 and n - 79, so ``o_freeze_req`` is raised from a
 flop whenever one of the next four pairs the front can still deliver would
-overwrite a row at or after ``i_oldest_row``. A response leaves 11 clocks
-after its request, plus a clock for each clock the bank stage waits, and
-responses keep request order. A read held at the bank stage still reads the
+overwrite a row at or after ``i_oldest_row``. The window memory registers
+``i_oldest_row`` at its port, which keeps a row one clock longer. Its
+``o_idle`` comes from a flop and rises one clock after the last work
+leaves. A response leaves 11 clocks
+after its request, plus a clock for each clock that the request waits in
+its port's queue or at the bank stage, and responses keep request order.
+A read held at the bank stage still reads the
 banks it wanted and drops the data, which keeps the hold off the RAM
 address and enable paths.
 
@@ -474,24 +541,90 @@ The refiner, reciprocal, arithmetic units, the orientation unit, the
 descriptor unit, the window memory and the selector have testbenches of
 their own as well as the top-level tests.
 
-Inside ``skr_kp_path``, ``skr_cand_rows`` records the stripe's first stored row B at
-each candidate and carries it through the candidate queue and the refiner,
-and the keypoint queue stores it with each keypoint. The orientation unit,
-the descriptor and the selector each hold keypoints of one stripe at a
-time, so a keypoint of the next stripe waits until the unit is empty, which
-stalls only at stripe ends. With the budget off, ``skr_kp_queue`` applies
-the tile cap. With it on, ``skr_select`` sits in front of the queue, whose
-cap is off, and ``skr_select_ctrl`` gives it ``i_rows_done`` (the stored
-rows minus 8, or the whole stripe once its last row is stored, never past
-the oldest unresolved candidate) and one stripe end a stripe. The queue releases
-its head to the orientation unit once ``o_newest_row`` is at or above
-B + min(y + 34, H - 1). ``skr_row_retain`` gives the window's
-``i_oldest_row`` from the oldest unfinished item (a job in the descriptor or
-formatter, the orientation unit's head, the queue head, the first octave
-row of the selector's ``o_oldest_row``, the candidate in the refiner or at
-the queue head) as
-B + max(y - 34, 0), or the newest stored row less 48 when nothing is
-pending, and never below the newest row less 79, the lowest still stored.
+Inside the selector unit, ``skr_cand_rows`` records the stripe's first stored
+row B at each candidate and carries it through the candidate queue and the
+refiner, and the keypoint queue stores it with each keypoint. The
+orientation unit, the descriptor and the selector core each hold keypoints
+of one stripe at a time, so a keypoint of the next stripe waits until the
+unit is empty, which stalls only at stripe ends.
+
+``skr_select`` is the selector unit. It holds ``skr_cand_rows``,
+``skr_select_ctrl``, a two-entry queue of waiting results, the core
+``skr_select_core`` and an output register:
+
+- Every refiner result is taken while the waiting queue has room, so
+  ``o_res_ready`` comes from its count. Accepted keypoints wait there with
+  B, and other outcomes end there.
+- The control lets the head of the waiting queue into the core when it
+  belongs to the stripe inside, or to the next stripe once the core is idle.
+- The control gives the core ``i_rows_done`` (the stored rows minus 8, or
+  the whole stripe once its last row is stored, never past a waiting
+  keypoint or the oldest unresolved candidate) and one stripe end a stripe.
+  The stored row and the row of the candidate queue head are registered
+  first, so the completed rows depend on registers only and trail the
+  stored rows by one more clock.
+- The core caps each tile with the budget off and keeps N a tile with the
+  budget N. The keypoint queue's own cap is off in the engine.
+- Kept keypoints leave through an output register with B, one clock after
+  the core.
+
+The keypoint queue registers a kept keypoint for a clock before its FIFO
+and moves the FIFO head into an output register once ``o_newest_row`` is at
+or above B + min(y + 34, H - 1). A keypoint of another stripe moves only
+while the orientation unit is idle and the register is empty. A keypoint
+therefore reaches the FIFO one clock after its push and is released one
+clock after its row arrives, and the tile-cap drop pulse comes one clock
+after the push. Each entry carries its reserve row.
+
+``skr_row_retain`` gives the window's ``i_oldest_row`` from the oldest
+unfinished item (a job in the descriptor or formatter, the orientation
+unit's head, the keypoint queue, and the selector's reserve, which covers
+the output register, the core, the waiting queue and the candidate in the
+refiner or at the queue head) as B + max(y - 34, 0), or the newest stored
+row less 48 when nothing is pending, and never below the newest row less
+79, the lowest still stored. It registers every input before it compares,
+so the retention row trails the units by two clocks and the selector's part
+by three. Each stage is seen at least as late as the stage after it, so an
+item is never out of view while it moves on, and the row only stays lower
+for longer. The record unit's jobs are counted from the registered take
+and record pulses, and the stripe base of the jobs is taken with the job
+itself.
+
+Joining modules and their timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit port is timed against the neighbouring unit, so logic between
+two units belongs to one of them or starts and ends at registers. We chose
+per module as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - choice
+   * - ``skr_select_ctrl``
+     - inside ``skr_select``, timed by the selector's layout
+   * - ``skr_cand_rows``
+     - inside ``skr_select``, timed by the selector's layout
+   * - ``skr_row_retain``
+     - inputs registered before any logic, outputs from registers. The job
+       take loads the stripe base of the jobs directly, and the job allow
+       is registered and trails the jobs by two clocks.
+   * - ``skr_kp_path``
+     - wires between the units, with the exceptions below
+
+The allow matters only for the first job of a stripe, which the orientation
+unit gives many clocks after it took its keypoint. The assertion
+``a_allow_current`` checks it against the jobs of its own clock. Three
+kinds of gates remain in ``skr_kp_path``:
+
+- the job handshake between the orientation unit and the record unit, each
+  direction through one AND gate with the registered allow;
+- the counter events and idle flags to the top (``o_refined``,
+  ``o_oriented``, ``o_drop_tile_cap``, ``o_busy``, ``o_idle``);
+- the record-row FIFO, which is pushed by the job take and popped by the
+  record take.
+
 The front freeze has three requesters: the detector, the base writer and
 the window memory.
 
@@ -512,6 +645,44 @@ the flush"), waits for every unit to be idle, and only then sends the
 rewind pulse to the ring writer and the merge, so records that reach the
 staging writer during the stop are counted.
 
+Every output of both units toward another unit comes from a flop, so their
+ports meet the unit budget of ``syn/skr_sift.sdc`` without exceptions. The
+register file sends ``start`` and ``abort`` in the clock after the access
+phase to ``CTRL``, and registers every counter increment once before its
+adder. The sequencer registers the result of the configuration check in
+every clock and decides a start on it, from the pending start or from
+``i_start`` of the same clock, so a start written to an idle engine sets
+``BUSY`` as early as before. The decision shows a clock later:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - what happens
+   * - ``S_IDLE``
+     - a start is decided (an abort in that clock cancels it)
+   * - ``S_BEGIN``
+     - ``o_begin``, and ``o_ring_clear`` for a new ring. The register file
+       captures the working copy at the end of this clock. A refused start
+       stays in ``S_IDLE`` and raises ``o_refuse`` with ``o_cfg_code`` in
+       the same clock instead.
+   * - ``S_LOAD``
+     - ``o_pass_start``. The pass settings and the first stripe command are
+       loaded from the working copy, at the start of every pass.
+   * - ``S_STRIPES``
+     - ``o_cmd_valid`` from a flop. The next command is formed in the clock
+       its predecessor is taken, so one command can be taken every clock.
+
+``o_err_set``, ``o_stop``, ``o_stop_rewind``, ``o_merge_start``, ``o_done``
+and ``o_front_cycles_inc`` leave a clock after the event that sets them. The
+stop therefore reaches the units in the clock after its request, and a unit
+can still take a command or issue a burst in the clock of the request.
+``o_done`` rises in the first idle clock, together with the last counter
+increments of the frame, so ``INT_STATUS.DONE`` and the counters become
+final at the same edge. The settle count of a pass starts again in every
+state, and the clock of ``o_merge_start`` never counts as quiet, because the
+merge reads busy only from the clock after its start.
+
 The overlap checks (codes 14 to 16) compare byte ranges whose ends need
 products such as (H_o - 1) times a pitch and 41-bit sums, which do not fit
 the clock in front of the check. ``skr_cfg_ranges`` inside the register file
@@ -523,11 +694,16 @@ derives them from the staged registers in three pipelined clocks:
 - each end as its start plus its size, 41 bits wide so that no range wraps.
 
 The check compares these registered ends with the staged starts and does no
-arithmetic of its own. Any APB write to a staged address, coefficients
-included and whatever its strobes, drops ``settled`` for
-``CFG_SETTLE_CLOCKS`` clocks, and the sequencer decides a pending start only
-while it is high. The ends are ready one clock before it rises. We leave the
-pipeline without a reset. Cleared settings fail the width check whatever the
+arithmetic of its own. An APB write to a staged address, coefficients
+included, lands in the staged copy one clock after its access phase. The
+register file drops ``settled`` in the clock in which the write lands and
+for ``CFG_SETTLE_CLOCKS`` clocks after, whatever the strobes, and the
+sequencer decides a start only while ``settled`` is high. The ends are
+ready one clock before it rises, which the registered check needs, and no
+staged write can land between the decision and the capture at the begin
+pulse. APB leaves a clock without an access phase after every access, and
+the address decode takes the held address of a landing write in that
+clock. We leave the pipeline without a reset. Cleared settings fail the width check whatever the
 ends hold, and any write flushes the pipeline, so ``settled`` can be high
 from the first clock after reset.
 
@@ -585,8 +761,9 @@ from the same unit state as after reset.
 Accepted keypoints that have not yet left the keypoint path are counted by
 ``skr_kp_count`` in the top. The count rises with every accepted refiner
 result and falls with each first orientation job, tile-cap drop, budget
-drop and keypoint without a peak. In the flush clock the count, with the
-events of that clock, goes to ``CNT_DROP_KP_STOP`` and the count clears.
+drop and keypoint without a peak. The count, with the events of the flush
+clock, goes to ``CNT_DROP_KP_STOP`` from a flop in the clock after the
+flush, and the count clears.
 The assertion ``a_keypoints_counted`` sums the counter events of each frame
 and checks at its end, for stopped and unstopped frames alike::
 
@@ -596,9 +773,10 @@ and checks at its end, for stopped and unstopped frames alike::
 Each unit testbench gives the flush in mid-traffic, checks that the unit
 is idle with empty queues in the next clock, and then checks the next
 traffic against its model. The selector control and the keypoint queue
-are flushed in mid-traffic in the selector's testbench. The candidate
-stripe bases, row retention and header formatter have no testbench of
-their own, so only the top-level stop tests flush them.
+are flushed in mid-traffic in the selector's testbench, and so are the
+candidate rows. The selector unit itself, the row retention and the header
+formatter have no testbench of their own, so only the top-level tests run
+them and only the top-level stop tests flush them.
 
 RAM wrappers
 ------------
@@ -610,8 +788,8 @@ Both take ``i_clk`` and ``i_rst_n``. Read data appears in the clock after
 the read and holds until the next read, also across writes. A read and a
 write of one address in one clock are not allowed (an assertion checks it).
 Contents are not reset. An array of more than 4,096 bits maps to ASAP7
-macros (one-port fakeram for ``skr_ram_sp``, 1R1W fakeregfile for
-``skr_ram_1r1w``), tiled in depth and width. Smaller arrays are flops.
+macros (one-port fakeram for ``skr_ram_sp``, 1R1W ``fakeregfile_32x46``
+for ``skr_ram_1r1w``), tiled in depth and width. Smaller arrays are flops.
 
 Where a tiling has several rows of macros, the row of the last read is kept
 one-hot in a register that reset clears. The output is the OR of the rows
@@ -626,6 +804,14 @@ the one with the fewest macros wins, and the smaller footprint breaks a
 tie. The halo charges every macro for the space it keeps clear, which
 favours a few large macros over many small ones.
 
+The two-port wrapper offers only ``fakeregfile_32x46``. The router left
+hundreds of violations at the pins of ``fakeregfile_128x64`` and
+``fakeregfile_64x64`` in the detector, stripe fetcher, selector, keypoint
+queue and record merge, with full halos, lower utilization and macros in
+columns alike. With ``fakeregfile_32x46`` alone these units route clean.
+The six two-port arrays that moved to it take 1.3 times the macro area and
+four times the macros of their former tilings.
+
 The base line buffer of the filter bank is split into two one-port halves
 by column-pair parity. The word of a pair is read one clock before it is
 written back, while the next pair is read from the other half. A row with
@@ -634,7 +820,8 @@ that one write-back goes to a side register, which stands in for the RAM
 word until the pair is written back in a later row.
 
 These are the macros of the build with the descriptor and the budget, as
-``make synth`` reports them. Areas are the Liberty areas of the macros.
+the synthesis of each unit reports them. Areas are the Liberty areas of the
+macros.
 
 .. list-table::
    :header-rows: 1
@@ -654,39 +841,39 @@ These are the macros of the build with the descriptor and the budget, as
    * - detect
      - DoG line buffer
      - 256 x 680
-     - fakeregfile_128x64
-     - 22
-     - 6,054
+     - fakeregfile_32x46
+     - 120
+     - 9,890
    * - detect
      - candidate queue
      - 64 x 2,153
-     - fakeregfile_64x64
-     - 34
-     - 7,797
+     - fakeregfile_32x46
+     - 94
+     - 7,747
    * - refine
      - snapshots
-     - 32 x 2,125
+     - 32 x 1,989
      - fakeregfile_32x46
-     - 46
-     - 3,791
+     - 44
+     - 3,626
    * - refine
      - results
      - 64 x 216
-     - fakeregfile_64x64
-     - 4
-     - 917
+     - fakeregfile_32x46
+     - 10
+     - 824
    * - select
      - keypoint store
      - 384 x 211
-     - fakeregfile_128x64
-     - 12
-     - 3,302
+     - fakeregfile_32x46
+     - 60
+     - 4,945
    * - seq
-     - keypoint queue
-     - 512 x 227
-     - fakeregfile_128x64
-     - 16
-     - 4,403
+     - keypoint queue, two halves
+     - 2 x 256 x 243
+     - fakeram7_256x256
+     - 2
+     - 5,504
    * - window
      - banks
      - 16 x 760 x 192
@@ -702,9 +889,9 @@ These are the macros of the build with the descriptor and the budget, as
    * - fetch
      - read buffer
      - 128 x 128
-     - fakeregfile_128x64
-     - 2
-     - 550
+     - fakeregfile_32x46
+     - 12
+     - 989
    * - fetch
      - base writer beats
      - 32 x 144
@@ -720,19 +907,18 @@ These are the macros of the build with the descriptor and the budget, as
    * - merge
      - copy buffer
      - 72 x 128
-     - fakeregfile_128x64
-     - 2
-     - 550
+     - fakeregfile_32x46
+     - 9
+     - 742
    * - all
      -
      -
      -
-     - 203
-     - 194,614
+     - 418
+     - 201,681
 
-The snapshot tiling has 47 columns, but the last one holds only bits of the
-box's corner sample, which no stencil reads, so synthesis removes it. The
-window banks use 192 of the 256 bits of each word, which is why their
+The snapshot store leaves out the box's corners, so every column of its
+tiling is read and synthesis keeps each macro of the RTL. The window banks use 192 of the 256 bits of each word, which is why their
 tiling has a third more area than one of 64-bit macros in exchange for a
 third of the macros. The key store packs three 12-bit rows into each
 36-bit word. With one row a word its only tiling within the margin would be
@@ -755,7 +941,7 @@ under 1 kbit are left out.
    * - desc
      - header FIFO
      - 8 x 128
-   * - seq
+   * - select
      - candidate rows
      - 64 x 44, 64 x 16
    * - detect
@@ -772,3 +958,115 @@ under 1 kbit are left out.
 ``i_push``, ``i_data``, ``o_full``, ``i_pop``, ``o_data``, ``o_empty`` and
 ``o_count``. Pushing when full and popping when empty are assertion
 failures.
+
+A FIFO of up to 4,096 bits is held in flops. A larger one keeps its entries
+in RAM behind a two-entry head queue, which is refilled a clock ahead of the
+pops, so ``o_empty`` is high only when the FIFO holds nothing. Where each
+half of the store would exceed 4,096 bits, the store is two ``skr_ram_sp``
+halves by pointer parity, with an even number of slots so that reads and
+writes both alternate between the halves. A write into the half being read
+in that clock is held for one clock in a side register and written back in
+the next clock, when that half is free. Timing at the ports is the same as
+with a two-port store. The keypoint queue is the only FIFO built this way.
+
+Timing between units
+--------------------
+
+Every unit is laid out and timed on its own, so we give each unit port a
+share of the 575 MHz period (1,739 ps) and time the unit against it. A path
+from a flop of one unit to a flop of another then meets the clock once both
+units meet their shares. The shares are set in ``syn/skr_sift.sdc``:
+
+- A unit output must leave within 25% of the period after the clock edge,
+  clock-to-output included.
+- A unit input arrives at 35% of the period and may use the remaining 65%,
+  less setup.
+- The other 10% (174 ps) is kept for the wire between the two units and the
+  skew between their clock pins.
+
+A path from an input port of a unit to one of its output ports would need
+both shares at once, so no such path may exist. A failing boundary path is
+mended in the RTL by registering the boundary, for example with a ready
+decided a clock ahead from registered state, a skid or output register on
+a queue head, or an output taken straight from a flop.
+
+The clock pins of two neighbouring units may differ by at most 50 ps. This
+limit is what hold between units rests on, because the fastest
+clock-to-output of an ASAP7 flop at the BC corner is only 30 ps. An input
+may therefore change 20 ps before its own clock edge, and an output must not
+change earlier than 20 ps before the neighbour's edge. Hold is repaired
+inside the receiving unit.
+
+The ports of the engine (``i_axi_*``, ``o_axi_*``, the APB4 ports and
+``o_irq``) face a registered bus fabric instead, which keeps 20% of the
+period on its side. They are timed against ``clk`` itself, and the reset
+input gets the same budget once its tree is buffered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - clock
+     - max delay (ps)
+     - min delay (ps)
+   * - unit inputs
+     - ``unit_clk``
+     - 608.65 (35%)
+     - -20
+   * - unit outputs
+     - ``unit_clk``
+     - 1,304.25 (75%)
+     - 20
+   * - engine inputs
+     - ``clk``
+     - 347.8 (20%)
+     - 20
+   * - engine outputs
+     - ``clk``
+     - 347.8 (20%)
+     - 0
+
+Both clocks have 40 ps of uncertainty. ``unit_clk`` is a virtual clock that
+stands for the neighbouring unit on the same clock tree. Until clock tree
+synthesis every clock is ideal. After it, an ideal ``unit_clk`` would leave
+every input to be padded for hold by the whole tree latency, so the
+neighbour's flops are taken to have this unit's own insertion delay, the
+largest for setup and the least for hold. ``syn/port_latency.tcl`` measures
+both over the clock pins of the flops (the largest comes from WC, the
+least from BC) and then sets the port delays as follows. RAM macros are
+left out, because a unit output leaves from a flop and a macro's clock pin
+can sit far earlier on the tree than any flop (38.7 ps against about 90 ps
+in the fetcher), which would pad every input for hold by the difference.
+
+- Each unit input is timed from the clock pin of the latest flop for setup
+  and of the earliest flop for hold, given as a reference pin, so every
+  corner uses its own arrival at that pin.
+- ``unit_clk`` gets the largest insertion as its source latency, which
+  captures the outputs' setup checks there.
+- Every unit output's min delay is raised by the spread between the largest
+  and the least insertion, so the outputs' hold checks capture at the least.
+
+One source latency serves both corners, so at BC an output's setup check
+also captures at the WC insertion, which is looser than the neighbour's
+own BC insertion.
+
+The insertion after clock tree synthesis comes from estimated wires, and
+after routing it was up to 45 ps lower in the filter bank. The timing repair
+of the router stage still uses the first measurement. Before the final
+figures are taken, ``syn/final_figures.tcl`` measures the insertion again on
+the extracted wires and sets the port delays again in the same way. Both
+measurements are kept among the layout reports (``4_port_latency.rpt`` and
+``6_port_latency.rpt``), and the table of layout figures shows the second.
+
+Because every input is timed for hold from the earliest clock pin, a tree
+that clocks macros well ahead of the flops adds that difference to the hold
+padding of every input. The record merge's clock tree is therefore built
+with a skew limit of 60 ps over its flops and macros. Without the limit its
+copy buffer macros were clocked about 250 ps ahead of the flops, and the hold
+repair stopped at its buffer limit with hold missed by 125 ps at BC.
+
+A port that carries a setting held static through a pass (frame
+parameters, kernels, thresholds captured at frame start) may be excepted
+with a false path from the port. These exceptions are listed one per line,
+each with its reason, in the section "STATIC SETTINGS" at the end of
+``syn/skr_sift.sdc``. No other timing exception is allowed.

@@ -447,10 +447,11 @@ Interrupt
 
 ``o_irq`` is the OR of ``INT_STATUS & INT_ENABLE``. The sources are:
 
-- ``DONE``: set in the clock the engine becomes idle at the end of a frame,
-  whether it ended normally, on an AXI error or by abort. The engine issues
-  no further AXI request after that clock unless a new frame begins. A held
-  start that begins at that moment does so in the next clock.
+- ``DONE``: set in the clock after the engine becomes idle at the end of a
+  frame, whether it ended normally, on an AXI error or by abort. Every
+  counter of the frame is final by then. The engine issues no further AXI
+  request after the frame ends unless a new frame begins. A held start that
+  begins at that moment does so in the clock in which ``DONE`` is set.
 - ``ERROR``: set in the clock any of ``ERR_INFO.CFG``, ``AXI_READ``,
   ``AXI_WRITE``, ``START_OVERRUN``, ``RD_INDEX`` or ``STAGE_FULL`` is set.
 - ``WATERMARK``: set in the clock after every clock in which the ring
@@ -461,11 +462,13 @@ Frame sequencing
 ----------------
 
 A start written while the engine is idle and no start is pending becomes the
-pending start. A pending start begins a frame in the first clock in which
-the engine is idle, the ring rule below allows it and no staged register
-was written in the last 4 clocks. The overlap checks (codes 14 to 16) use
-address ranges that the register file derives from the staged registers
-over those clocks. When a frame begins,
+pending start. It is decided in the first clock in which the engine is
+idle, the ring rule below allows it and no staged register was written in
+the last 5 clocks, and the frame begins in the next clock. A start written
+to an idle engine with settled registers is decided in the clock after its
+access phase, so ``BUSY`` reads 1 two clocks after that access. The overlap
+checks (codes 14 to 16) use address ranges that the register file derives
+from the staged registers over those clocks. When a frame begins,
 the staged registers are copied to the working copy and checked. A failed
 check refuses the start: ``ERR_INFO.CFG`` and ``INT_STATUS.ERROR`` are set,
 ``STATUS.CFG_CODE`` names the first failed check in the order of the table,
@@ -568,7 +571,9 @@ Abort and AXI errors
 --------------------
 
 An abort, or an SLVERR or DECERR response on R or B, starts the stop path.
-The engine issues no new burst, except the remaining bursts of a record
+The stop reaches the units two clocks after the abort's access phase or the
+error response, and a burst can still be issued before that. From then on
+the engine issues no new burst, except the remaining bursts of a record
 whose first burst was already issued (the bursts of one record are atomic,
 in the staging buffer as in the ring). The merge picks no record after the
 stop.
@@ -688,15 +693,15 @@ at ``RING_BASE`` + 144 i. A record is written as one burst, or as two where
 it crosses a 4 KB boundary. The engine owns the issued index and the visible
 write index ``RING_WR``. The host owns ``RING_RD``.
 
-- The merge takes a ring slot for a record in the clock it picks the
+- The merge takes a ring slot for a record in the clock after it picks the
   record, before the record is read from staging. A slot is taken when
   (issued + 1) mod ``RING_SIZE`` differs from ``RING_RD``, and the issued
   index then advances, so the ring holds at most ``RING_SIZE`` - 1 records.
   Otherwise the record is dropped, counted in ``CNT_DROP_RING_FULL`` and
   never read from staging. The engine never waits for the host.
-- ``RING_WR`` advances by one, modulo the size, in the clock in which the
-  last write response of the next record is taken on B, when every response
-  of that record was OKAY.
+- ``RING_WR`` advances by one, modulo the size, in the clock after the one
+  in which the last write response of the next record is taken on B, when
+  every response of that record was OKAY.
 - A host write of ``RING_RD`` must name a record that the host holds: going
   forward from ``RING_RD``, the new value must not pass ``RING_WR``. Both
   are taken as they stand before the clock of the write, so a record made
@@ -805,7 +810,7 @@ Requests that meet
      - ignored, ``START_OVERRUN`` and ``ERROR`` set
    * - start and abort in one write
      - acts as an abort alone
-   * - register write in the clock a frame begins
+   * - register write in the clock a frame begins or the clock before
      - a staged register keeps its new value for the next frame and the
        beginning frame captures the old one
    * - W1C of an ``INT_STATUS`` or ``ERR_INFO`` bit in the clock its source
@@ -830,12 +835,15 @@ Requests that meet
    * - abort reaching the merge in the clock it picks a record
      - the stop wins, the record is not read from staging and is counted
        once in ``CNT_DROP_ERROR``
+   * - abort in the clock after a pick, when the merge takes the ring slot
+     - the slot is not taken, the record is not read from staging and is
+       counted once in ``CNT_DROP_ERROR``
    * - SLVERR or DECERR on a staging read
      - the stop path, with ``AXI_READ`` set; the record being read is not
        written to the ring and is counted in ``CNT_DROP_ERROR``
    * - the pass's last record is the one that exceeds the staging capacity
      - the pass has overflowed, with every record of the pass counted in
        ``CNT_DROP_STAGE`` and an empty merge phase
-   * - staged register write in the 4 clocks before a pending start could
-       begin
-     - the start waits until 4 clocks have passed without such a write
+   * - staged register write in the 5 clocks before a pending start could
+       be decided
+     - the start waits until 5 clocks have passed without such a write

@@ -82,6 +82,15 @@ runs, added over the runs (seed 1 took 1,824 s and 1,511 s, and
 ``test-top`` alone on one job 1,264 s). On the eight cores of the checks
 that is about seven minutes more.
 
+For planning a regress, the list of 82 tests on seed 1 at two jobs, with
+the machine's load average near 30 on eight cores, took 2,083 s of
+simulator runs (25.4 s a test, 91 s at most) in 1,043 s of wall time
+(``test-top``), and 3,325 s of Verilator runs (40.5 s a test, 220 s at
+most) in 2,505 s of wall time with its three builds
+(``test-top-verilator``). A seed of both simulators is then about 5,400 s
+of runs, so six to ten seeds take 9 to 15 hours on one job and about 1.1
+to 1.9 hours on eight under such a load.
+
 The last regress ran seeds 1 to 4 (``make regress SEEDS=4``, 632 runs).
 
 .. list-table::
@@ -122,7 +131,11 @@ whole list was not run again over seeds 3 and 4 after the change.
 The unit testbenches share ``dv/unit/common/skr_unit_pkg.sv``: the model's
 DPI calls, the set-up of a scene and its settings in the model, the pass
 and fail count with its closing line, and the AXI burst rule that the
-write subordinates check.
+write subordinates check. The selector control, keypoint queue and
+candidate rows benches of ``test-select`` also include
+``dv/unit/select/tb_skr_bench.svh``, which holds their pass and fail count,
+the report limit, the wait for reset and the check of the reset state in
+the first clock after a flush.
 
 Model checks
 ------------
@@ -187,7 +200,8 @@ are not in the build yet.
        read throughput with writes streaming
    * - ``test-select``
      - kept keypoints in order and both drop counts of the budget and
-       cap-only builds against a reference of the selection rule, with
+       cap-only builds of the selector core against a reference of the
+       selection rule, with
        ties, dense tiles, stalls and a flush in mid-stream. The selector
        control and the keypoint queue run beside them, each against a
        reference of its own rules in every clock (rows done, stripe end,
@@ -197,7 +211,8 @@ are not in the build yet.
        which a surviving tile count would cut short. The candidate rows
        run beside them too, against a reference of the candidates held
        from detection to result (stripe base, reserve, oldest candidate,
-       idle), with both lists filling and flushes in mid-traffic
+       idle), with both lists filling and flushes in mid-traffic. The
+       selector unit around these parts runs only in the top-level tests
    * - ``test-orient``, ``test-desc``
      - orientation jobs and whole records exactly against the model, with
        plateaus, flat frames, border keypoints, rotated lattices and every
@@ -307,19 +322,20 @@ are not in the build yet.
      - an abort between the two bursts of a record split at 4 KB, whose
        second burst must still go out
    * - ``meet_frame_begin``
-     - a ``CONTRAST`` write in the clock a frame begins, one clock before
-       and one clock after. A staged write and the ``START`` right behind
-       it fix the begin by the settle rule. The records show which value
-       the frame used (the new one only for the write one clock before),
+     - a ``CONTRAST`` write in the clock a frame begins, two clocks and one
+       clock before and one clock after. A staged write and the ``START``
+       right behind it fix the begin by the settle rule. The records show
+       which value the frame used (the new one only for the write two
+       clocks before),
        ``CONTRAST`` reads back the new value, and the frame after the
        write in the begin clock uses the new value
    * - ``meet_done_w1c``, ``meet_ring_rd``
      - a W1C of ``DONE`` in the clock it is set (the bit stays set), and a
        read-index write that frees a slot of a full ring in the clock of
        the staging read that the refused record had in a larger ring. The
-       merge takes the ring slot when it picks the record, which cannot be
-       timed from the ports, so the second test only shows that the
-       decision is not taken at or after the staging read
+       merge takes the ring slot in the clock after it picks the record,
+       which cannot be timed from the ports, so the second test only shows
+       that the decision is not taken at or after the staging read
    * - ``ring_rd_visible``
      - read-index writes in the clock ``RING_WR`` advances: one that frees
        the record made visible in that clock is ignored and flagged, and
@@ -511,8 +527,12 @@ every instance of their units, and ``dv/formal/props.f`` lists them. The
 top-level tests and the unit tests that hold a bound unit (fetch, merge,
 window, orientation, descriptor, refiner and selector) compile that list,
 in the simulator and in Verilator alike, so a property that fails in any
-of them fails the test. The capture proof of the detector has no property
-module, because its two properties are the capture control's own
+of them fails the test. The write arbiter, ring writer, staging writer and
+base writer proofs take their reset and the subordinate's rules from one
+environment, ``fv_axi_wr_env.sv``: a response comes only for a burst whose
+address and last beat were taken, and the ring writer's beats go only to a
+burst whose address was taken. The capture proof of the detector has no
+property module, because its two properties are the capture control's own
 assertions (``a_no_lost_candidate``) and the candidate queue's overflow
 assertion, which every detector and top-level test runs.
 
@@ -534,7 +554,12 @@ as soon as the previous one has left.
        order and unchanged unless a flush drops it
      - PDR, unbounded, with flops at depths 3 and 4 and the RAM store at
        depths 4 and 5, two free data bits
-   * - ``skr_axi_wr_arb``
+   * - ``skr_skid``
+     - valid, ready and data equal to those of a two-entry queue, so every
+       beat comes out once, in order and unchanged, and the ready falls only
+       while both entries are full
+     - PDR, unbounded, two free data bits
+   * - ``skr_axi_wr_core`` (the arbiter inside its port slices)
      - AW in grant order and sent once, W beats of a burst only from its
        owner, after its grant, unmixed and as many as its length, each B to
        the owner of the oldest burst without one, the error flags, no writer
@@ -542,7 +567,7 @@ as soon as the previous one has left.
        a burst limit is reached
      - k-induction, depth 3, with 4 bursts awaiting a response and bursts
        of 1 to 16 beats
-   * - ``skr_ring_writer``
+   * - ``skr_ring_writer_core`` (the ring writer inside its port registers)
      - the slot rule and the ring-full drop, at most size - 1 records held,
        a visible index that never passes the issued one and moves only when
        the next record's responses were all OKAY and no earlier record
@@ -608,8 +633,9 @@ as soon as the previous one has left.
        dropped and counted
      - k-induction, depth 2, with the cap of 16 and a queue of 4
    * - ``skr_kp_queue``, bound
-     - never more than 3 x columns x cap keypoints queued, and a push never
-       finds the queue full
+     - never more than 3 x columns x cap keypoints held in the push
+       register, the FIFO and the output register together, and a push
+       never finds the queue full
      - k-induction, depth 2, with a cap of 1, stripes of 2 tile columns and
        64 rows, an 8-bit row counter and a queue of 8 (bound 6)
 
@@ -669,9 +695,13 @@ when it changes.
 The same holds for the staging writer, base writer and keypoint queue
 proofs (``fv_stage_write.sv``, ``fv_base_writer.sv``, ``fv_kp_queue.sv``),
 whose invariants tie the row buffer, burst registers, length queue and the
-queued entries to the property models. The burst shape of both writers is
-one property module, ``skr_wr_burst_props``, which keeps the lengths of the
-bursts one channel has finished ahead of the other. The window proofs
+queued entries to the property models. Both writers have one property
+module, ``skr_wr_burst_props``, whose ``WRITER`` parameter adds the row
+segments of the base writer or the record order of the staging writer to
+the burst shape. For the shape it keeps the lengths of the bursts one
+channel has finished ahead of the other. The staging proof removes the order
+checks (``a_stage_*``) from its shape task and assumes the shape checks
+(``a_burst_*``) in its order task. The window proofs
 replace the RAM wrapper by ``fv_ram_sp_free.sv``, whose read data is free in
 every clock, because the bank rule does not depend on the data. The
 plan derives the queue bound from queued keypoints lying within 44

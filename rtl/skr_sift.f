@@ -3,11 +3,14 @@ common/skr_ram_pkg.sv
 common/skr_ram_sp.sv
 common/skr_ram_1r1w.sv
 common/skr_fifo.sv
+common/skr_skid.sv
 fetch/skr_fetch_pkg.sv
 fetch/skr_fetch_issue.sv
 fetch/skr_fetch_unpack.sv
 fetch/skr_fetch.sv
+fetch/skr_axi_wr_core.sv
 fetch/skr_axi_wr_arb.sv
+fetch/skr_ring_writer_core.sv
 fetch/skr_ring_writer.sv
 fetch/skr_base_writer.sv
 filter/skr_filter_pkg.sv
@@ -53,6 +56,7 @@ desc/skr_desc.sv
 select/skr_select_pkg.sv
 select/skr_select_topn.sv
 select/skr_select_lists.sv
+select/skr_select_core.sv
 select/skr_select.sv
 seq/skr_freeze.sv
 seq/skr_counters.sv

@@ -45,8 +45,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-# The candidate queue's 56 macros take most of the detector's die, and at 45%
-# the wires to them could not cross the macros in global routing.
+# The DoG line buffer and candidate queue macros take most of the detector's
+# die, and at 45% the wires to them could not cross the macros in global routing.
 SKR_UTILIZATION_skr_detect := 30
 
 # The register file (5,202 ports) and the sequencer (1,432 ports) are small
@@ -60,10 +60,33 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.55
 
 # TIMING REPAIR
+# The write arbiter's register slices hold a few hundred one-gate paths
+# between flops. At 10 ps one of them missed hold at BC by 5 ps after
+# routing, so its repair aims higher.
+SKR_HOLD_MARGIN_skr_axi_wr_arb := 25
+
+# The merge's min tree missed hold at BC by 0.02 ps at 10 ps.
+SKR_HOLD_MARGIN_skr_merge := 15
+
+# At 10 ps the window memory missed hold at BC by 1.0 ps after routing, from
+# i_frame_w[1] into u_read.r2_x_r[25]. The extracted wires and the insertion
+# measured on them took about 11 ps off what the repair had left.
+SKR_HOLD_MARGIN_skr_window := 20
+
+# The register file's counter increment inputs missed hold at BC by 1.6 ps
+# once the insertion was measured on the extracted wires, 12.7 ps earlier
+# than at clock tree synthesis, where the repair had aimed at 10 ps.
+SKR_HOLD_MARGIN_skr_regs := 25
+
 export SETUP_SLACK_MARGIN ?= 0
-export HOLD_SLACK_MARGIN ?= 10
+export HOLD_SLACK_MARGIN ?= $(or $(SKR_HOLD_MARGIN_$(DESIGN_NAME)),10)
 export TNS_END_PERCENT ?= 100
 
 # HOOKS
+# Unit ports are timed against this unit's own clock insertion once the tree
+# is built. The flow repairs timing before its POST_CTS hook, so that repair is
+# skipped and syn/port_latency.tcl runs it after setting the port delays.
 export PRE_CTS_TCL = $(SKR_ROOT)/syn/time_reset.tcl
+export POST_CTS_TCL = $(SKR_ROOT)/syn/port_latency.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
 export POST_FINAL_REPORT_TCL = $(SKR_ROOT)/syn/final_figures.tcl

@@ -16,7 +16,7 @@ bind skr_fifo skr_fifo_props #(
     .i_pick (1'b1)
 );
 
-bind skr_axi_wr_arb skr_axi_wr_arb_props #(
+bind skr_axi_wr_core skr_axi_wr_arb_props #(
     .MAX_BURSTS(MAX_BURSTS)
 ) u_wr_arb_props (
     .i_clk          (i_clk),
@@ -62,7 +62,7 @@ bind skr_axi_wr_arb skr_axi_wr_arb_props #(
     .o_pend_b       ()
 );
 
-bind skr_ring_writer skr_ring_writer_props #(
+bind skr_ring_writer_core skr_ring_writer_props #(
     .DESC_EN   (DESC_EN),
     .MAX_BURSTS(MAX_BURSTS)
 ) u_ring_writer_props (
@@ -127,22 +127,21 @@ bind skr_merge skr_merge_heads_props u_merge_heads_props (
     .i_choose      (1'b1)
 );
 
-bind skr_base_writer skr_base_writer_props #(
+bind skr_base_writer skr_wr_burst_props #(
+    .WRITER  ("base"),
     .SEGMENTS(ROW_DEPTH + 2)
 ) u_base_writer_props (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
-    .i_enable    (i_enable),
-    .i_base_addr (i_base_addr),
-    .i_base_pitch(i_base_pitch),
     .i_stop      (i_stop),
+    .i_base      (i_base_addr),
+    .i_base_pitch(i_base_pitch),
+    .i_capacity  ('0),
+    .i_pass_start(1'b0),
+    .i_enable    (i_enable),
     .i_freeze    (i_freeze),
     .i_g_valid   (i_g_valid),
-    .i_sos       (i_g.sos),
-    .i_row       (i_g.row),
-    .i_col       (i_g.col),
-    .i_x0        (i_g.x0),
-    .i_xe        (i_g.xe),
+    .i_g         (i_g),
     .i_aw_valid  (o_aw_valid),
     .i_aw_ready  (i_aw_ready),
     .i_aw_addr   (o_aw_addr),
@@ -152,15 +151,21 @@ bind skr_base_writer skr_base_writer_props #(
     .i_w_last    (o_w_last)
 );
 
-bind skr_stage_write skr_stage_write_props #(
+bind skr_stage_write skr_wr_burst_props #(
+    .WRITER     ("stage"),
     .STAGE_BEATS(STAGE_BEATS)
 ) u_stage_write_props (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
-    .i_stage_base(i_stage_base),
+    .i_stop      (i_stop),
+    .i_base      (i_stage_base),
+    .i_base_pitch('0),
     .i_capacity  (i_capacity),
     .i_pass_start(i_pass_start),
-    .i_stop      (i_stop),
+    .i_enable    (1'b0),
+    .i_freeze    (1'b0),
+    .i_g_valid   (1'b0),
+    .i_g         ('0),
     .i_aw_valid  (o_aw_valid),
     .i_aw_ready  (i_aw_ready),
     .i_aw_addr   (o_aw_addr),
@@ -214,8 +219,8 @@ bind skr_kp_queue skr_kp_queue_props #(
     .i_y         (i_push_kp.y_det),
     .i_first_row (i_push_first_row),
     .i_push      (push),
-    .i_drop      (o_drop_tile_cap),
-    .i_count     (count),
-    .i_head_row  (head_first_row + ROW_COUNT_W'(head_kp.y_det)),
+    .i_drop      (drop),
+    .i_count     (held),
+    .i_head_row  (oldest_row),
     .i_pick      (1'b1)
 );

@@ -31,6 +31,17 @@ module skr_window
   localparam logic PORT_DESC = 1'b0;
   localparam logic PORT_ORI = 1'b1;
 
+  // RETENTION ROW
+  // The oldest needed row is registered at the port, which keeps rows a clock longer and
+  // leaves the freeze compare a whole clock. Taken straight to the compare, the input
+  // could not be padded for hold without failing setup.
+  row_count_t oldest_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) oldest_row_r <= '0;
+    else oldest_row_r <= i_oldest_row;
+  end
+
   // INTAKE
   logic        quad_valid;
   bank_t       quad_bank;
@@ -52,7 +63,7 @@ module skr_window
       .i_frame_h      (i_frame_h),
       .i_g_valid      (i_g_valid),
       .i_g            (i_g),
-      .i_oldest_row   (i_oldest_row),
+      .i_oldest_row   (oldest_row_r),
       .i_drained      (drained),
       .o_quad_valid   (quad_valid),
       .o_quad_bank    (quad_bank),
@@ -69,18 +80,80 @@ module skr_window
       .o_busy         (write_busy)
   );
 
+  // REQUEST QUEUES
+  // Each port's ready comes from a flop. A request that cannot go on in the clock it
+  // arrives, because the bank stage waits or the other port goes first, waits in a
+  // two-entry queue of its port, and an empty queue passes a request straight on.
+  localparam int unsigned NUM_PORTS = 2;
+  localparam int unsigned REQ_DEPTH = 2;
+  localparam int unsigned REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
+
+  logic                                      hold;
+  logic                                      req_valid;
+  logic                                      req_port;
+  win_req_t                                  req;
+  logic     [NUM_PORTS-1:0]                  port_valid;
+  win_req_t [NUM_PORTS-1:0]                  port_req;
+  logic     [NUM_PORTS-1:0]                  port_ready_r;
+  logic     [NUM_PORTS-1:0]                  port_take;
+  logic     [NUM_PORTS-1:0]                  head_valid;
+  win_req_t [NUM_PORTS-1:0]                  port_head;
+  logic     [NUM_PORTS-1:0]                  served;
+  logic     [NUM_PORTS-1:0]                  pending_empty;
+  logic     [NUM_PORTS-1:0]                  pending_push;
+  logic     [NUM_PORTS-1:0]                  pending_pop;
+  logic     [NUM_PORTS-1:0][REQ_COUNT_W-1:0] pending_count;
+  logic     [NUM_PORTS-1:0][REQ_COUNT_W-1:0] pending_next;
+
+  assign port_valid[PORT_DESC] = i_desc_valid;
+  assign port_valid[PORT_ORI]  = i_ori_valid;
+  assign port_req[PORT_DESC]   = i_desc_req;
+  assign port_req[PORT_ORI]    = i_ori_req;
+  assign o_desc_ready          = port_ready_r[PORT_DESC];
+  assign o_ori_ready           = port_ready_r[PORT_ORI];
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    win_req_t pending_head;
+
+    assign port_take[port] = port_valid[port] && port_ready_r[port];
+    assign head_valid[port] = !pending_empty[port] || port_take[port];
+    assign port_head[port] = pending_empty[port] ? port_req[port] : pending_head;
+    assign pending_push[port] = port_take[port] && !(pending_empty[port] && served[port]);
+    assign pending_pop[port] = served[port] && !pending_empty[port];
+    assign pending_next[port] = pending_count[port] + REQ_COUNT_W'(pending_push[port]) -
+        REQ_COUNT_W'(pending_pop[port]);
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    skr_fifo #(
+        .DEPTH(REQ_DEPTH),
+        .WIDTH($bits(win_req_t))
+    ) u_pending (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_flush(i_flush),
+        .i_push (pending_push[port]),
+        .i_data (port_req[port]),
+        .o_full (),
+        .i_pop  (pending_pop[port]),
+        .o_data (pending_head),
+        .o_empty(pending_empty[port]),
+        .o_count(pending_count[port])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) port_ready_r[port] <= 1'b1;
+      else port_ready_r[port] <= pending_next[port] < REQ_COUNT_W'(REQ_DEPTH);
+    end
+  end
+
   // PORT ARBITRATION
   // The descriptor port goes first. Both wait while the bank stage waits.
-  logic     hold;
-  logic     req_valid;
-  logic     req_port;
-  win_req_t req;
-
-  assign o_desc_ready = !hold;
-  assign o_ori_ready = !hold && !i_desc_valid;
-  assign req_valid = !hold && (i_desc_valid || i_ori_valid);
-  assign req_port = i_desc_valid ? PORT_DESC : PORT_ORI;
-  assign req = i_desc_valid ? i_desc_req : i_ori_req;
+  assign req_valid = !hold && (|head_valid);
+  assign req_port = head_valid[PORT_DESC] ? PORT_DESC : PORT_ORI;
+  assign req = head_valid[PORT_DESC] ? port_head[PORT_DESC] : port_head[PORT_ORI];
+  assign served[PORT_DESC] = req_valid && (req_port == PORT_DESC);
+  assign served[PORT_ORI] = req_valid && (req_port == PORT_ORI);
 
   // READ ADDRESSING
   logic                                bank_valid;
@@ -242,7 +315,23 @@ module skr_window
   assign o_desc_rsp = rsp;
   assign o_ori_rsp = rsp;
 
-  assign o_idle = (&queue_empty) && !write_busy && !read_busy && !data_valid_r && !interp_busy;
+  // IDLE
+  // The flag is registered, so it rises a clock after the last work leaves. Nothing starts
+  // inside without a taken request or pair, so it falls in the same clock as before.
+  logic idle_now;
+  logic intake;
+  logic idle_r;
+
+  assign idle_now = (&queue_empty) && (&pending_empty) && !write_busy && !read_busy &&
+      !data_valid_r && !interp_busy;
+  assign intake = (|port_take) || (i_g_valid && !i_freeze);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) idle_r <= 1'b1;
+    else idle_r <= idle_now && !intake;
+  end
+
+  assign o_idle = idle_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -286,6 +375,10 @@ module skr_window
   a_idle_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_idle |-> inflight_r == '0)
   else $error("skr_window: idle with reads inside");
+
+  a_idle_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_idle |-> idle_now)
+  else $error("skr_window: idle flag set while work is inside");
 `endif
 
 endmodule

@@ -9,17 +9,16 @@ module tb_skr_kp_queue_bench (
 
   import skr_pkg::*;
 
-  localparam int ROW_COUNT_W = 16;
+  localparam string BENCH = "tb_skr_kp_queue";
+
+  `include "tb_skr_bench.svh"
+
   localparam int DEPTH = 512;
-  localparam int REACH = 34;
   localparam int DETECT_LAG = 8;  // stored rows between a keypoint's row and its arrival
   localparam int HOLD_SLACK = 11;  // the window stores at most this far past the head's need
-  localparam int MAX_REPORTS = 20;
   localparam int ROUNDS = 3;
   localparam int TRAFFIC_MODES = 4;
   localparam int WATCHDOG_CLOCKS = 100000;
-
-  typedef logic [ROW_COUNT_W-1:0] row_count_t;
 
   // SIGNALS
   logic       flush;
@@ -73,13 +72,16 @@ module tb_skr_kp_queue_bench (
   } entry_t;
 
   // STATE
-  int passed = 0;
-  int failed = 0;
-  int case_id = 0;
   longint cycle = 0;
   entry_t stream[$];  // keypoints of the case in arrival order
   int next_push = 0;
   entry_t queued[$];  // reference queue
+  entry_t pend;  // the push register
+  bit pend_valid = 0;
+  entry_t out_entry;  // the output register
+  bit out_valid = 0;
+  row_count_t ori_base = '0;  // stripe base of the last keypoint released
+  bit drop_due = 0;  // the drop pulse of the last clock's push
   int tile_count[string];  // kept keypoints of each tile, by stripe base and tile
   longint held_until[$];  // orientation unit model, one entry a keypoint inside
   row_count_t held_base = '0;
@@ -91,17 +93,12 @@ module tb_skr_kp_queue_bench (
   int flushes = 0;
   int busy_flushes = 0;
   int cap_restarts = 0;
-  bit check_after_flush = 0;
 
-  // Traffic of the running case, in percent
+  // Traffic of the running case and of the four modes, in percent (push, ready, advance)
+  localparam int TRAFFIC[4][3] = '{'{100, 100, 100}, '{60, 30, 50}, '{90, 5, 90}, '{30, 80, 10}};
   int push_percent = 100;
   int ready_percent = 100;
   int advance_percent = 100;
-
-  function automatic void fail(string message);
-    failed++;
-    if (failed <= MAX_REPORTS) $error("tb_skr_kp_queue: %s", message);
-  endfunction
 
   // REFERENCE
   // A keypoint detected at row y of a stripe with base B may leave once the
@@ -120,10 +117,21 @@ module tb_skr_kp_queue_bench (
     return !gap[ROW_COUNT_W-1];
   endfunction
 
-  function automatic bit head_free();
+  // The head moves into the output register while the register is empty or taken,
+  // and a keypoint of another stripe only into an empty register.
+  function automatic bit head_loads(bit pop);
     if (queued.size() == 0) return 0;
     if (!row_reached(ready_row(queued[0]))) return 0;
-    return (held_until.size() == 0) || (held_base == queued[0].first_row);
+    if (out_valid) return pop && (out_entry.first_row == queued[0].first_row);
+    return ori_idle || (ori_base == queued[0].first_row);
+  endfunction
+
+  function automatic entry_t oldest_entry();
+    return out_valid ? out_entry : (queued.size() != 0) ? queued[0] : pend;
+  endfunction
+
+  function automatic bit holds_any();
+    return out_valid || (queued.size() != 0) || pend_valid;
   endfunction
 
   function automatic string tile_key(entry_t entry);
@@ -195,8 +203,8 @@ module tb_skr_kp_queue_bench (
   // not overwrite rows the queue head still needs, as the retention freeze ensures.
   function automatic void drive_inputs();
     bit may_advance;
-    may_advance = (queued.size() == 0) ||
-        (signed'(row_count_t'(newest_row - ready_row(queued[0]))) < HOLD_SLACK);
+    may_advance = !holds_any() ||
+        (signed'(row_count_t'(newest_row - ready_row(oldest_entry()))) < HOLD_SLACK);
     if (may_advance && ($urandom_range(0, 99) < advance_percent)) begin
       newest_row = newest_row + row_count_t'($urandom_range(1, 2));
     end
@@ -224,49 +232,44 @@ module tb_skr_kp_queue_bench (
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
     if (i_rst_n && o_done === 1'b0 && push_valid !== 1'bx) begin
-      bit want_valid;
       bit pop;
+      bit load;
       entry_t entry;
 
-      if (check_after_flush) begin
-        check_after_flush = 0;
-        if (!idle || kp_valid || reserve_valid || ori_first_row !== reset_ori_first_row) begin
-          fail($sformatf("case %0d: not back to the reset state after the flush", case_id));
-        end else begin
-          passed++;
-        end
-      end
+      check_flushed(!idle || kp_valid || reserve_valid || ori_first_row !== reset_ori_first_row);
 
-      want_valid = head_free();
-      if (kp_valid !== want_valid) begin
+      if (kp_valid !== out_valid) begin
         fail($sformatf(
              "case %0d: o_kp_valid %b, expected %b with %0d queued, newest row %0d",
              case_id,
              kp_valid,
-             want_valid,
+             out_valid,
              queued.size(),
              newest_row
              ));
       end
-      if (idle !== (queued.size() == 0)) begin
+      if (idle !== !holds_any()) begin
         fail($sformatf("case %0d: o_idle %b with %0d queued", case_id, idle, queued.size()));
       end
-      if (reserve_valid !== (queued.size() != 0)) begin
+      if (reserve_valid !== holds_any()) begin
         fail($sformatf(
              "case %0d: o_reserve_valid %b with %0d queued", case_id, reserve_valid, queued.size()
              ));
-      end else if (queued.size() != 0) begin
+      end else if (holds_any()) begin
         int low;
-        low = int'(queued[0].kp.y_det) - REACH;
+        low = int'(oldest_entry().kp.y_det) - REACH;
         if (low < 0) low = 0;
-        if (reserve !== queued[0].first_row + row_count_t'(low)) begin
+        if (reserve !== oldest_entry().first_row + row_count_t'(low)) begin
           fail($sformatf(
                "case %0d: reserve %0d, expected %0d",
                case_id,
                reserve,
-               queued[0].first_row + row_count_t'(low)
+               oldest_entry().first_row + row_count_t'(low)
                ));
         end
+      end
+      if (drop_tile_cap !== drop_due) begin
+        fail($sformatf("case %0d: drop pulse %b, expected %b", case_id, drop_tile_cap, drop_due));
       end
       if (held_until.size() != 0 && ori_first_row !== held_base) begin
         fail($sformatf(
@@ -278,57 +281,61 @@ module tb_skr_kp_queue_bench (
       end
       if (push_valid && !push_ready) fail($sformatf("case %0d: push refused", case_id));
 
-      // pop
-      pop = kp_valid && kp_ready && want_valid;
+      // pop, or a load of the output register
+      pop  = kp_valid && kp_ready && out_valid;
+      load = head_loads(pop);
       if (pop) begin
-        if (kp !== queued[0].kp) begin
+        if (kp !== out_entry.kp) begin
           fail($sformatf(
-               "case %0d: keypoint id %0h released, expected id %0h", case_id, kp.x, queued[0].kp.x
+               "case %0d: keypoint id %0h released, expected id %0h", case_id, kp.x, out_entry.kp.x
                ));
         end else begin
           passed++;
         end
-        held_base = queued[0].first_row;
-        void'(queued.pop_front());
+        held_base = out_entry.first_row;
+        ori_base  = out_entry.first_row;
+        out_valid = 0;
         held_until.push_back(cycle + longint'($urandom_range(1, 40)));
         seen_pops++;
       end
+      if (load) begin
+        out_entry = queued.pop_front();
+        out_valid = 1;
+      end
+      if (pend_valid) queued.push_back(pend);
+      pend_valid = 0;
 
-      // push, with the drop pulse of its own clock
+      // push, whose drop pulse leaves a clock later
+      drop_due   = 0;
       if (push_valid) begin
         entry.kp = push_kp;
         entry.first_row = push_first_row;
-        if (drop_tile_cap !== !keeps(entry)) begin
-          fail($sformatf(
-               "case %0d: drop pulse %b for keypoint id %0h, expected %b",
-               case_id,
-               drop_tile_cap,
-               push_kp.x,
-               !keeps(
-                   entry
-               )
-               ));
-        end
         if (!keeps(entry)) begin
           expected_drops++;
+          drop_due = 1;
         end else begin
           if (!tile_count.exists(tile_key(entry))) tile_count[tile_key(entry)] = 0;
           tile_count[tile_key(entry)]++;
-          queued.push_back(entry);
+          pend = entry;
+          pend_valid = 1;
           expected_pops++;
         end
         next_push++;
-      end else if (drop_tile_cap) begin
-        fail($sformatf("case %0d: drop pulse with no push", case_id));
       end
       if (drop_tile_cap) seen_drops++;
 
       while (held_until.size() != 0 && held_until[0] <= cycle) void'(held_until.pop_front());
 
       // A flush empties the queue and the orientation unit in the same clock,
-      // so a keypoint pushed or released in it is lost.
+      // so a keypoint pushed or released in it is lost, and so is the drop pulse
+      // of a keypoint pushed in it.
       if (flush) begin
-        expected_pops -= queued.size();
+        expected_pops -= queued.size() + int'(out_valid) + int'(pend_valid);
+        pend_valid = 0;
+        if (drop_due) expected_drops--;
+        drop_due  = 0;
+        out_valid = 0;
+        ori_base  = reset_ori_first_row;
         queued.delete();
         tile_count.delete();
         held_until.delete();
@@ -339,28 +346,9 @@ module tb_skr_kp_queue_bench (
 
   // CASES
   task automatic set_traffic(int traffic);
-    case (traffic)
-      0: begin
-        push_percent = 100;
-        ready_percent = 100;
-        advance_percent = 100;
-      end
-      1: begin
-        push_percent = 60;
-        ready_percent = 30;
-        advance_percent = 50;
-      end
-      2: begin
-        push_percent = 90;
-        ready_percent = 5;
-        advance_percent = 90;
-      end
-      default: begin
-        push_percent = 30;
-        ready_percent = 80;
-        advance_percent = 10;
-      end
-    endcase
+    push_percent = TRAFFIC[traffic][0];
+    ready_percent = TRAFFIC[traffic][1];
+    advance_percent = TRAFFIC[traffic][2];
   endtask
 
   task automatic start_case(int traffic, bit cap, row_count_t first_base, bit dense_first_row);
@@ -402,7 +390,7 @@ module tb_skr_kp_queue_bench (
     longint start;
     start_case(traffic, cap, free_base(), dense_first_row);
     start = cycle;
-    while (next_push < stream.size() || queued.size() != 0 || held_until.size() != 0) begin
+    while (next_push < stream.size() || holds_any() || held_until.size() != 0) begin
       drive_inputs();
       @(negedge i_clk);
       if (cycle - start > WATCHDOG_CLOCKS) begin
@@ -444,7 +432,7 @@ module tb_skr_kp_queue_bench (
     end
     drive_inputs();
     flush = 1'b1;
-    busy  = (queued.size() != 0) || push_valid;
+    busy  = holds_any() || push_valid;
     @(negedge i_clk);
     flush = 1'b0;
     push_valid = 1'b0;
@@ -466,8 +454,7 @@ module tb_skr_kp_queue_bench (
     newest_row = '1;
     kp_ready = 1'b0;
     ori_idle = 1'b1;
-    wait (i_rst_n === 1'b1);
-    @(negedge i_clk);
+    wait_reset();
     reset_ori_first_row = ori_first_row;
     for (int round = 0; round < ROUNDS; round++) begin
       for (int traffic = 0; traffic < TRAFFIC_MODES; traffic++) begin
@@ -483,8 +470,5 @@ module tb_skr_kp_queue_bench (
     if (cap_restarts == 0) fail("no flush met a tile row in use");
     o_done = 1'b1;
   end
-
-  assign o_passed = passed;
-  assign o_failed = failed;
 
 endmodule
