@@ -40,7 +40,7 @@ SYN_TOP_detect := skr_detect
 SYN_COMMON_LISTS := $(ROOT)/rtl/common/common.f
 SYN_PKG := $(ROOT)/rtl/pkg/skr_pkg.sv
 
-.PHONY: elab elab-units synth synth-unit $(addprefix elab-,$(SHIPPED_BUILDS)) $(addprefix synth-,$(SYN_UNITS)) \
+.PHONY: elab elab-units synth synth-crossing synth-unit $(addprefix elab-,$(SHIPPED_BUILDS)) $(addprefix synth-,$(SYN_UNITS)) \
         synth-top equiv-unit $(addprefix equiv-,$(SYN_UNITS)) $(addprefix elab-unit-,$(ELAB_UNITS))
 
 # ELABORATION CHECK
@@ -142,6 +142,17 @@ synth-unit: $(addprefix synth-,$(SYN_UNITS))
 
 synth: synth-top
 	@$(call syn_summary,top,$(SYN_DIR)/top.txt)
+
+# Failing flop-to-flop paths of the whole engine by unit, from the netlist of
+# the last make synth, timed by OpenSTA without wires. Fails where one crosses
+# a unit boundary.
+STA ?= sta
+synth-crossing:
+	@if [ ! -s $(SYN_DIR)/top/skr_sift.v ]; then echo "unit crossing: FAILED, no netlist (run make synth first)"; exit 1; fi
+	@CROSSING_LIBS="$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)" CROSSING_NETLIST=$(SYN_DIR)/top/skr_sift.v \
+	  CROSSING_REPORT=$(SYN_DIR)/crossing.rpt $(STA) -no_init -exit $(ROOT)/syn/unit_crossing.tcl \
+	  > $(SYN_DIR)/crossing.log 2>&1 || { tail -n 5 $(SYN_DIR)/crossing.log; echo "unit crossing: FAILED"; exit 1; }
+	@python3 $(ROOT)/syn/unit_crossing.py $(SYN_DIR)/crossing.rpt | tee $(SYN_DIR)/crossing.txt
 
 # EQUIVALENCE
 # The netlist of the last synthesis run is proved against a word-level
