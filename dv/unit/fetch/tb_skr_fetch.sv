@@ -361,6 +361,15 @@ module tb_skr_fetch;
     send_pass(40'h00_0002_0000, 336, FMT_8BIT, 320, 24, 64);
     wait_idle(400000);
 
+    // memory slower than the stream, so the buffer runs dry inside a stripe
+    ready_pct = 100;
+    beat_pct = 10;
+    freeze_pct = 0;
+    min_latency = 20;
+    max_latency = MAX_LATENCY;
+    send_pass(40'h00_0003_0000, 336, FMT_8BIT, 320, 8, 64);
+    wait_idle(400000);
+
     // widest stripes, whose rows outgrow half the fetch buffer
     clear_rate();
     ready_pct = 100;
