@@ -914,8 +914,8 @@ macros.
      -
      -
      -
-     - 418
-     - 201,681
+     - 416
+     - 201,516
 
 The snapshot store leaves out the box's corners, so every column of its
 tiling is read and synthesis keeps each macro of the RTL. The window banks use 192 of the 256 bits of each word, which is why their

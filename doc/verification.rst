@@ -91,51 +91,16 @@ most) in 2,505 s of wall time with its three builds
 of runs, so six to ten seeds take 9 to 15 hours on one job and about 1.1
 to 1.9 hours on eight under such a load.
 
-The last regress ran seeds 1 to 4 (``make regress SEEDS=4``, 632 runs).
-
-.. list-table::
-   :header-rows: 1
-
-   * - seed
-     - simulator
-     - Verilator
-   * - 1
-     - 79 passed
-     - 79 passed
-   * - 2
-     - 4 passed, 75 failed
-     - 79 passed
-   * - 3
-     - 79 passed
-     - 79 passed
-   * - 4
-     - 79 passed
-     - 79 passed
-
-The 75 failures of seed 2 are every test that starts from a random state.
-Each passes all of its own checks, and the run fails because a RAM
-wrapper assertion (``a_addr_in_range`` of the merge key store) fires at
-the first clock edge, while reset is asserted and the flops still hold
-their random start values. In the simulator seeds 2, 7, 10, 13, 14, 17,
-18, 19, 22, 25, 31, 33 and 36 of 1 to 40 show it in ``abort_mid_record``,
-and with the start state held at seed 1 none of 39 traffic seeds does.
-Verilator's start state shows the same assertions on other seeds (6, 8
-and 13 of 5 to 13 in ``merge_stop_ring_write``), where the run stops at
-the first edge. The regress took 83 minutes on three jobs. The RAM
-wrapper's assertions now start after reset, because an enable can come
-from an unreset pipeline flop while reset is held, and with that change
-both tests pass on seeds 1 to 20 in both simulators (``make regress
-SEEDS=20 REGRESS_TESTS="abort_mid_record merge_stop_ring_write"``). The
-whole list was not run again over seeds 3 and 4 after the change.
-
-The unit testbenches share ``dv/unit/common/skr_unit_pkg.sv``: the model's
-DPI calls, the set-up of a scene and its settings in the model, the pass
-and fail count with its closing line, and the AXI burst rule that the
-write subordinates check. The selector control, keypoint queue and
-candidate rows benches of ``test-select`` also include
-``dv/unit/select/tb_skr_bench.svh``, which holds their pass and fail count,
-the report limit, the wait for reset and the check of the reset state in
-the first clock after a flush.
+The regress of release 1.0 ran seeds 3 to 6 of the whole list in both
+simulators (``make regress SEED_FIRST=3 SEEDS=6``): 656 runs, 656 passed,
+in 88 minutes at six jobs on a machine that other runs held as well. It
+ran on the release RTL before the ``VERSION`` constant was set, the one
+line in which the two differ. Seeds 1 and 2 are those of the checks, which
+ran on the release RTL itself (``.ci/run``), so every top-level test
+passed on seeds 1 to 6 in both simulators. An earlier regress over seeds 1 to 4 had failed every test
+that starts from a random state on some seeds, because the RAM wrapper's
+assertions fired in the first clock of reset while enables came from
+unreset pipeline flops. Those assertions now start after reset.
 
 Model checks
 ------------
