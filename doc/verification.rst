@@ -443,12 +443,13 @@ file. The table only grows, and a row leaves it only when its line is gone
 or it no longer builds. A row's line is found by its text, near its
 recorded line number, so edits elsewhere in a file do not move it.
 
-The table holds 47 rows, 23 in control logic and 24 in the data path:
+The table holds 46 rows, 22 in control logic and 24 in the data path:
 
-- 29 rows over the fetcher, filter bank, detector, refiner, orientation and
+- 28 rows over the fetcher, filter bank, detector, refiner, orientation and
   descriptor units, window memory and sequencer. They come from the first
-  draw of 30, from which two rows left with their line or file, and one
-  row drawn to replace them.
+  draw of 30, from which three rows left with their line or file, and one
+  row drawn to replace them. Row 13 left when the sequencer's rewind
+  output was registered and its line was gone.
 - 8 rows over the record merge.
 - 10 rows, 5 control and 5 data, over exactly the selector
   (``rtl/select`` and ``skr_select_ctrl.sv``), the keypoint path module,
