@@ -106,35 +106,57 @@ module skr_desc_hist
     end
   end
 
-  // STAGES 2 AND 3: VOTE
+  // STAGES 2 TO 4: VOTE
+  // The weight's two bytes are multiplied apart and their products are summed
+  // in a stage of their own. A 21 x 8 slice product in one clock missed 575 MHz
+  // by the layout estimate of synthesis.
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned WEIGHT_BYTES = WEIGHT_W / BYTE_W;
+  localparam int unsigned BYTE_PRODUCT_W = MAG_W + BYTE_W;
+
   logic vote_valid;
-  logic [LANES-1:0][PRODUCT_W-1:0] vote_product;
+  logic [LANES-1:0][WEIGHT_BYTES-1:0][BYTE_PRODUCT_W-1:0] byte_product;
+  logic [LANES-1:0][PRODUCT_W-1:0] vote_product_nxt;
   logic s2_valid_r;
   logic s3_valid_r;
-  mark_t s2_mark_r, s3_mark_r;
-  logic [LANES-1:0] s2_lane_r, s3_lane_r;
-  angle_t [LANES-1:0] s2_angle_r, s3_angle_r;
-  reach_t [LANES-1:0] s2_col_r, s3_col_r;
-  reach_t [LANES-1:0] s2_row_r, s3_row_r;
+  logic s4_valid_r;
+  mark_t s2_mark_r, s3_mark_r, s4_mark_r;
+  logic [LANES-1:0] s2_lane_r, s3_lane_r, s4_lane_r;
+  angle_t [LANES-1:0] s2_angle_r, s3_angle_r, s4_angle_r;
+  reach_t [LANES-1:0] s2_col_r, s3_col_r, s4_col_r;
+  reach_t [LANES-1:0] s2_row_r, s3_row_r, s4_row_r;
+  logic [LANES-1:0][PRODUCT_W-1:0] s4_product_r;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_vote
-    // The stage valids of this module follow the multiplier.
-    /* verilator lint_off PINCONNECTEMPTY */
-    skr_mult_pipe #(
-        .A_W    (MAG_W),
-        .B_W    (WEIGHT_W),
-        .SLICE_W(8)
-    ) u_vote (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_flush(i_flush),
-        .i_valid(s1_valid_r),
-        .i_a    (s1_mag_r[lane]),
-        .i_b    (s1_weight_r[lane]),
-        .o_valid(),
-        .o_p    (vote_product[lane])
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
+    for (genvar part = 0; part < WEIGHT_BYTES; part++) begin : g_byte
+      // The stage valids of this module follow the multiplier.
+      /* verilator lint_off PINCONNECTEMPTY */
+      skr_mult_pipe #(
+          .A_W    (MAG_W),
+          .B_W    (BYTE_W),
+          .SLICE_W(BYTE_W / 2)
+      ) u_vote (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_flush(i_flush),
+          .i_valid(s1_valid_r),
+          .i_a    (s1_mag_r[lane]),
+          .i_b    (s1_weight_r[lane][part*BYTE_W+:BYTE_W]),
+          .o_valid(),
+          .o_p    (byte_product[lane][part])
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      vote_product_nxt[lane] = '0;
+      for (int part = 0; part < WEIGHT_BYTES; part++) begin
+        vote_product_nxt[lane] = vote_product_nxt[lane]
+            + (PRODUCT_W'(byte_product[lane][part]) << (part * BYTE_W));
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -152,24 +174,32 @@ module skr_desc_hist
       s3_col_r   <= s2_col_r;
       s3_row_r   <= s2_row_r;
     end
+    if (s3_valid_r) begin
+      s4_mark_r    <= s3_mark_r;
+      s4_lane_r    <= s3_lane_r;
+      s4_angle_r   <= s3_angle_r;
+      s4_col_r     <= s3_col_r;
+      s4_row_r     <= s3_row_r;
+      s4_product_r <= vote_product_nxt;
+    end
   end
 
-  // STAGES 4 AND 5: ANGLE SPREAD
+  // STAGES 5 AND 6: ANGLE SPREAD
   // V f_a is formed once per cell. Each bin's share w V f_a is then exact, so
   // its shift equals that of the algorithm's (Q f_a) >> 13.
   logic [LANES-1:0][VOTE_W-1:0] vote;
   logic [LANES-1:0][SPREAD_W-1:0] spread;
-  logic s4_valid_r;
   logic s5_valid_r;
-  mark_t s4_mark_r, s5_mark_r;
-  logic [LANES-1:0] s4_lane_r, s5_lane_r;
-  logic [LANES-1:0][BIN_FIELD_W-1:0] s4_bin_r, s5_bin_r;
-  logic [LANES-1:0][VOTE_W-1:0] s4_vote_r, s5_vote_r;
-  reach_t [LANES-1:0] s4_col_r, s5_col_r;
-  reach_t [LANES-1:0] s4_row_r, s5_row_r;
+  logic s6_valid_r;
+  mark_t s5_mark_r, s6_mark_r;
+  logic [LANES-1:0] s5_lane_r, s6_lane_r;
+  logic [LANES-1:0][BIN_FIELD_W-1:0] s5_bin_r, s6_bin_r;
+  logic [LANES-1:0][VOTE_W-1:0] s5_vote_r, s6_vote_r;
+  reach_t [LANES-1:0] s5_col_r, s6_col_r;
+  reach_t [LANES-1:0] s5_row_r, s6_row_r;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_spread
-    assign vote[lane] = vote_product[lane][VOTE_SHIFT+:VOTE_W];
+    assign vote[lane] = s4_product_r[lane][VOTE_SHIFT+:VOTE_W];
 
     // The stage valids of this module follow the multiplier.
     /* verilator lint_off PINCONNECTEMPTY */
@@ -183,7 +213,7 @@ module skr_desc_hist
         .i_flush(i_flush),
         .i_valid(vote_valid),
         .i_a    (vote[lane]),
-        .i_b    (s3_angle_r[lane][FRAC_A_W-1:0]),
+        .i_b    (s4_angle_r[lane][FRAC_A_W-1:0]),
         .o_valid(),
         .o_p    (spread[lane])
     );
@@ -192,125 +222,125 @@ module skr_desc_hist
 
   always_ff @(posedge i_clk) begin
     if (vote_valid) begin
-      s4_mark_r <= s3_mark_r;
-      s4_lane_r <= s3_lane_r;
-      s4_vote_r <= vote;
-      s4_col_r  <= s3_col_r;
-      s4_row_r  <= s3_row_r;
-      for (int lane = 0; lane < LANES; lane++) begin
-        s4_bin_r[lane] <= s3_angle_r[lane][ANGLE_W-1-:BIN_FIELD_W];
-      end
-    end
-    if (s4_valid_r) begin
       s5_mark_r <= s4_mark_r;
       s5_lane_r <= s4_lane_r;
-      s5_vote_r <= s4_vote_r;
+      s5_vote_r <= vote;
       s5_col_r  <= s4_col_r;
       s5_row_r  <= s4_row_r;
-      s5_bin_r  <= s4_bin_r;
-    end
-  end
-
-  // STAGE 6: ROW WEIGHTS
-  logic s6_valid_r;
-  mark_t s6_mark_r;
-  logic [LANES-1:0] s6_lane_r;
-  logic [LANES-1:0][BIN_FIELD_W-1:0] s6_bin_r;
-  reach_t [LANES-1:0] s6_col_r;
-  reach_t [LANES-1:0] s6_row_r;
-  logic [LANES-1:0][1:0][ROW_PART_W-1:0] s6_part_r;
-  logic [LANES-1:0][1:0][ROW_SPREAD_W-1:0] s6_spread_r;
-
-  always_ff @(posedge i_clk) begin
-    if (s5_valid_r) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        for (int offset = 0; offset < 2; offset++) begin
-          automatic eighths_t weight = weight_of(s5_row_r[lane].frac, offset[0]);
-          s6_part_r[lane][offset]   <= ROW_PART_W'(s5_vote_r[lane]) * ROW_PART_W'(weight);
-          s6_spread_r[lane][offset] <= ROW_SPREAD_W'(spread[lane]) * ROW_SPREAD_W'(weight);
-        end
+        s5_bin_r[lane] <= s4_angle_r[lane][ANGLE_W-1-:BIN_FIELD_W];
       end
+    end
+    if (s5_valid_r) begin
       s6_mark_r <= s5_mark_r;
       s6_lane_r <= s5_lane_r;
-      s6_bin_r  <= s5_bin_r;
+      s6_vote_r <= s5_vote_r;
       s6_col_r  <= s5_col_r;
       s6_row_r  <= s5_row_r;
+      s6_bin_r  <= s5_bin_r;
     end
   end
 
-  // STAGE 7: COLUMN WEIGHTS
-  // Target t is row offset t[1] and column offset t[0].
-  localparam int unsigned TARGETS = 4;
+  // STAGE 7: ROW WEIGHTS
   logic s7_valid_r;
   mark_t s7_mark_r;
+  logic [LANES-1:0] s7_lane_r;
   logic [LANES-1:0][BIN_FIELD_W-1:0] s7_bin_r;
   reach_t [LANES-1:0] s7_col_r;
   reach_t [LANES-1:0] s7_row_r;
-  logic [LANES-1:0][TARGETS-1:0] s7_target_r;
-  logic [LANES-1:0][TARGETS-1:0][PART_W-1:0] s7_part_r;
-  logic [LANES-1:0][TARGETS-1:0][SPREAD_PART_W-1:0] s7_spread_r;
+  logic [LANES-1:0][1:0][ROW_PART_W-1:0] s7_part_r;
+  logic [LANES-1:0][1:0][ROW_SPREAD_W-1:0] s7_spread_r;
 
   always_ff @(posedge i_clk) begin
     if (s6_valid_r) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        for (int target = 0; target < TARGETS; target++) begin
-          automatic logic row_offset = target[1];
-          automatic logic col_offset = target[0];
-          automatic eighths_t weight = weight_of(s6_col_r[lane].frac, col_offset);
-          s7_part_r[lane][target] <= PART_W'(s6_part_r[lane][row_offset]) * PART_W'(weight);
-          s7_spread_r[lane][target] <= SPREAD_PART_W'(s6_spread_r[lane][row_offset])
-              * SPREAD_PART_W'(weight);
-          s7_target_r[lane][target] <= s6_lane_r[lane] && reach_valid(
-              s6_row_r[lane].first, row_offset
-          ) && reach_valid(
-              s6_col_r[lane].first, col_offset
-          );
+        for (int offset = 0; offset < 2; offset++) begin
+          automatic eighths_t weight = weight_of(s6_row_r[lane].frac, offset[0]);
+          s7_part_r[lane][offset]   <= ROW_PART_W'(s6_vote_r[lane]) * ROW_PART_W'(weight);
+          s7_spread_r[lane][offset] <= ROW_SPREAD_W'(spread[lane]) * ROW_SPREAD_W'(weight);
         end
       end
       s7_mark_r <= s6_mark_r;
+      s7_lane_r <= s6_lane_r;
       s7_bin_r  <= s6_bin_r;
       s7_col_r  <= s6_col_r;
       s7_row_r  <= s6_row_r;
     end
   end
 
-  // STAGE 8: SPLIT BETWEEN ANGLE BINS AND SORT BY SUB-BANK
-  // Sub-bank {r[0], c[0], bin[0]} receives at most one update per cell, at
-  // entry {r[1], c[1], bin[2:1]}.
+  // STAGE 8: COLUMN WEIGHTS
+  // Target t is row offset t[1] and column offset t[0].
+  localparam int unsigned TARGETS = 4;
   logic s8_valid_r;
   mark_t s8_mark_r;
-  update_t [LANES-1:0][SUB_BANKS-1:0] s8_update_r;
+  logic [LANES-1:0][BIN_FIELD_W-1:0] s8_bin_r;
+  reach_t [LANES-1:0] s8_col_r;
+  reach_t [LANES-1:0] s8_row_r;
+  logic [LANES-1:0][TARGETS-1:0] s8_target_r;
+  logic [LANES-1:0][TARGETS-1:0][PART_W-1:0] s8_part_r;
+  logic [LANES-1:0][TARGETS-1:0][SPREAD_PART_W-1:0] s8_spread_r;
 
   always_ff @(posedge i_clk) begin
     if (s7_valid_r) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int target = 0; target < TARGETS; target++) begin
+          automatic logic row_offset = target[1];
+          automatic logic col_offset = target[0];
+          automatic eighths_t weight = weight_of(s7_col_r[lane].frac, col_offset);
+          s8_part_r[lane][target] <= PART_W'(s7_part_r[lane][row_offset]) * PART_W'(weight);
+          s8_spread_r[lane][target] <= SPREAD_PART_W'(s7_spread_r[lane][row_offset])
+              * SPREAD_PART_W'(weight);
+          s8_target_r[lane][target] <= s7_lane_r[lane] && reach_valid(
+              s7_row_r[lane].first, row_offset
+          ) && reach_valid(
+              s7_col_r[lane].first, col_offset
+          );
+        end
+      end
+      s8_mark_r <= s7_mark_r;
+      s8_bin_r  <= s7_bin_r;
+      s8_col_r  <= s7_col_r;
+      s8_row_r  <= s7_row_r;
+    end
+  end
+
+  // STAGE 9: SPLIT BETWEEN ANGLE BINS AND SORT BY SUB-BANK
+  // Sub-bank {r[0], c[0], bin[0]} receives at most one update per cell, at
+  // entry {r[1], c[1], bin[2:1]}.
+  logic s9_valid_r;
+  mark_t s9_mark_r;
+  update_t [LANES-1:0][SUB_BANKS-1:0] s9_update_r;
+
+  always_ff @(posedge i_clk) begin
+    if (s8_valid_r) begin
       for (int lane = 0; lane < LANES; lane++) begin
         for (int bank = 0; bank < SUB_BANKS; bank++) begin
           automatic logic row_parity = bank[2];
           automatic logic col_parity = bank[1];
           automatic logic bin_parity = bank[0];
-          automatic logic row_offset = row_parity ^ s7_row_r[lane].first[0];
-          automatic logic col_offset = col_parity ^ s7_col_r[lane].first[0];
+          automatic logic row_offset = row_parity ^ s8_row_r[lane].first[0];
+          automatic logic col_offset = col_parity ^ s8_col_r[lane].first[0];
           automatic logic [1:0] target = {row_offset, col_offset};
-          automatic logic upper = s7_bin_r[lane][0] != bin_parity;
+          automatic logic upper = s8_bin_r[lane][0] != bin_parity;
           automatic
           logic [PART_W-1:0]
-          share = PART_W'(s7_spread_r[lane][target] >> ANGLE_FRAC_SHIFT);
+          share = PART_W'(s8_spread_r[lane][target] >> ANGLE_FRAC_SHIFT);
           // Only the high bits of the row, column and bin select the entry.
           /* verilator lint_off UNUSEDSIGNAL */
-          automatic logic [SPATIAL_W:0] row = s7_row_r[lane].first + {2'b00, row_offset};
-          automatic logic [SPATIAL_W:0] col = s7_col_r[lane].first + {2'b00, col_offset};
-          automatic logic [BIN_FIELD_W-1:0] bin = s7_bin_r[lane] + BIN_FIELD_W'(upper);
+          automatic logic [SPATIAL_W:0] row = s8_row_r[lane].first + {2'b00, row_offset};
+          automatic logic [SPATIAL_W:0] col = s8_col_r[lane].first + {2'b00, col_offset};
+          automatic logic [BIN_FIELD_W-1:0] bin = s8_bin_r[lane] + BIN_FIELD_W'(upper);
           /* verilator lint_on UNUSEDSIGNAL */
-          s8_update_r[lane][bank].valid <= s7_target_r[lane][target];
-          s8_update_r[lane][bank].entry <= {row[1], col[1], bin[2:1]};
-          s8_update_r[lane][bank].value <= upper ? share : s7_part_r[lane][target] - share;
+          s9_update_r[lane][bank].valid <= s8_target_r[lane][target];
+          s9_update_r[lane][bank].entry <= {row[1], col[1], bin[2:1]};
+          s9_update_r[lane][bank].value <= upper ? share : s8_part_r[lane][target] - share;
         end
       end
-      s8_mark_r <= s7_mark_r;
+      s9_mark_r <= s8_mark_r;
     end
   end
 
-  // STAGE 9: LANE HISTOGRAMS
+  // STAGE 10: LANE HISTOGRAMS
   lane_acc_t [LANES-1:0][BINS-1:0] acc_r;
   lane_acc_t [LANES-1:0][SUB_BANKS-1:0] acc_sum;
   logic [LANES-1:0][BINS-1:0] acc_hit;
@@ -323,10 +353,10 @@ module skr_desc_hist
     acc_hit = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       for (int bank = 0; bank < SUB_BANKS; bank++) begin
-        automatic update_t update = s8_update_r[lane][bank];
+        automatic update_t update = s9_update_r[lane][bank];
         automatic logic [BIN_W-1:0] element = element_of(3'(bank), update.entry);
         acc_sum[lane][bank] = acc_r[lane][element] + LANE_ACC_W'(update.value);
-        if (s8_valid_r && update.valid) acc_hit[lane][element] = 1'b1;
+        if (s9_valid_r && update.valid) acc_hit[lane][element] = 1'b1;
       end
     end
   end
@@ -425,6 +455,7 @@ module skr_desc_hist
       s6_valid_r   <= 1'b0;
       s7_valid_r   <= 1'b0;
       s8_valid_r   <= 1'b0;
+      s9_valid_r   <= 1'b0;
       bin_job_r    <= 1'b0;
       bin_rows_r   <= '0;
       drain_job_r  <= '0;
@@ -437,13 +468,14 @@ module skr_desc_hist
       s1_valid_r <= i_valid;
       s2_valid_r <= s1_valid_r;
       s3_valid_r <= s2_valid_r;
-      s4_valid_r <= vote_valid;
-      s5_valid_r <= s4_valid_r;
+      s4_valid_r <= s3_valid_r;
+      s5_valid_r <= vote_valid;
       s6_valid_r <= s5_valid_r;
       s7_valid_r <= s6_valid_r;
       s8_valid_r <= s7_valid_r;
-      if (s8_valid_r && s8_mark_r.last_row) begin
-        if (s8_mark_r.last_job) begin
+      s9_valid_r <= s8_valid_r;
+      if (s9_valid_r && s9_mark_r.last_row) begin
+        if (s9_mark_r.last_job) begin
           bin_job_r  <= !bin_job_r;
           bin_rows_r <= '0;
         end else begin
@@ -462,7 +494,7 @@ module skr_desc_hist
     end
   end
 
-  assign vote_valid = s3_valid_r;
+  assign vote_valid = s4_valid_r;
 
   assign o_wr_valid = wr_valid_r;
   assign o_wr_step = wr_step_r;
@@ -470,8 +502,8 @@ module skr_desc_hist
   assign o_drain_job = drain_job_r;
   assign o_drain_rows = 3'(drain_row_r);
   assign o_idle = !(s1_valid_r || s2_valid_r || s3_valid_r || s4_valid_r || s5_valid_r
-                    || s6_valid_r || s7_valid_r || s8_valid_r || d1_valid_r || d2_valid_r
-                    || wr_valid_r) && bin_job_r == drain_job_r[0] && bin_rows_r == '0
+                    || s6_valid_r || s7_valid_r || s8_valid_r || s9_valid_r || d1_valid_r
+                    || d2_valid_r || wr_valid_r) && bin_job_r == drain_job_r[0] && bin_rows_r == '0
                     && drain_row_r == '0;
 
   // ASSERTIONS
@@ -485,10 +517,10 @@ module skr_desc_hist
     for (genvar bank = 0; bank < SUB_BANKS; bank++) begin : g_bank
       a_no_overflow :
       assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-          s8_valid_r && s8_update_r[lane][bank].valid |->
+          s9_valid_r && s9_update_r[lane][bank].valid |->
           {1'b0, acc_r[lane][element_of(
-          bank, s8_update_r[lane][bank].entry
-      )]} + (LANE_ACC_W + 1)'(s8_update_r[lane][bank].value) < (LANE_ACC_W + 1)'(1 << LANE_ACC_W))
+          bank, s9_update_r[lane][bank].entry
+      )]} + (LANE_ACC_W + 1)'(s9_update_r[lane][bank].value) < (LANE_ACC_W + 1)'(1 << LANE_ACC_W))
       else $error("skr_desc_hist: lane histogram overflow");
     end
   end
@@ -500,7 +532,7 @@ module skr_desc_hist
 
   a_jobs_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      s8_valid_r && s8_mark_r.last_job |-> bin_job_r == drain_job_r[0])
+      s9_valid_r && s9_mark_r.last_job |-> bin_job_r == drain_job_r[0])
   else $error("skr_desc_hist: binning ran two jobs ahead of the drain");
 `endif
 
