@@ -494,6 +494,44 @@ search, which keeps the responses that cannot be refused safe under any
 output stall. It emits one job per peak and pulses ``o_drop_no_peak`` for a
 keypoint without one.
 
+``skr_desc`` reads its 17 x 17 lattice as 81 groups of four points, nine
+a row. The last group of each row and column reads one of its own points
+again in place of point 17, and that sample is unused. Each returning
+group's four cells pass through four CORDIC lanes into ``skr_desc_hist``,
+which votes them into four lane histograms of 128 bins. A cell reaches its
+lane histogram ten clocks after it enters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stages
+     - work
+   * - 1
+     - cell position and Gaussian weight W
+   * - 2 to 4
+     - vote V = (M W) >> 16
+   * - 5 and 6
+     - angle spread V f_a
+   * - 7
+     - row weights
+   * - 8
+     - column weights
+   * - 9
+     - split between angle bins and sort by sub-bank
+   * - 10
+     - lane histograms
+
+The vote takes three clocks. Each byte of W has a multiplier of its own,
+with two 21 x 4 slices, and stage 4 adds the two byte products. A 21 x 8
+slice in one clock missed 575 MHz by the layout estimate of synthesis.
+A row of the histogram is drained once the last group row that votes into
+it is binned. Its four lanes are added over three clocks and written to
+the normalizer as one merged row, and the normalizer clamps, renormalizes
+and rounds the 128 bins to bytes. The header of each job waits from intake
+in an eight-entry FIFO and leaves with its descriptor. With the window
+answering in two clocks, the unit testbench measures 81 clocks a job at the
+read port and at least 301 clocks from a job to its record.
+
 ``skr_select_core`` takes accepted keypoints in detection order and decides
 before the keypoint queue, so the queue holds kept keypoints only. With the
 budget off it keeps the first 16 of each tile and releases them four clocks
