@@ -100,7 +100,9 @@ and response queues) and every pass pointer, so the next job starts from
 nothing of the last one. The query store and the 2-NN state are not
 cleared, because a load always writes a slot before a run reads it and the
 first entry of a run writes each slot's state afresh. The register file is
-not flushed.
+not flushed. The flush wins over any handshake of its clock, so a drained
+result, a store write or a broadcast beat taken by a flushed unit in that
+clock is lost.
 
 Signals between units
 ---------------------
