@@ -460,10 +460,11 @@ of Q_p queries uses U = ceil(Q_p / P) slot rows. Each pass has three phases:
 
 - Load: the pass's queries are read into the query store.
 - Run: the whole map is streamed once through the PE array. The run phase
-  lasts from the clock in which the pass's first map beat may be broadcast
-  (its load complete and the previous pass's drain under way) to the clock
-  its last map beat is broadcast. A clock in the run phase without a beat
-  is a bubble, caused by the map reads.
+  lasts from the clock in which the pass's first map beat is broadcast to
+  the clock its last map beat is broadcast. The first beat goes out once
+  the pass's load is complete, the previous pass's slot rows are in the
+  drain chain and the first map entry is in the entry buffer. A clock in
+  the run phase without a beat is a bubble, caused by the map reads.
 - Drain: the pass's results leave the array in query order, pass the ratio
   test and are written.
 

@@ -41,7 +41,7 @@ package skr_match_pkg;
   localparam int unsigned RATIO_W = 16;  // R, the squared ratio in Q0.16
   localparam int unsigned MIN_MAP_COUNT = 2;
   localparam int unsigned MIN_STRIDE = DESC_BYTES;
-  localparam int unsigned PASS_INDEX_W = 12;  // passes of a job, at most 4,096 in a 2 x 8 build
+  localparam int unsigned PASS_INDEX_W = 15;  // passes of a job, at most 32,768 in a 2 x 1 build
   typedef logic [QUERY_COUNT_W-1:0] query_index_t;
   typedef logic [MAP_COUNT_W-1:0] entry_index_t;
   typedef logic [PASS_INDEX_W-1:0] pass_index_t;
