@@ -208,7 +208,7 @@ package skr_match_pkg;
     CFG_RESULT_QUERIES  = 4'd10,
     CFG_RESULT_MAP      = 4'd11
   } cfg_code_e;
-  localparam int unsigned CHECK_CLOCKS_MAX = 8;  // START access to refusal or first request
+  localparam int unsigned CHECK_CLOCKS_MAX = 8;  // START access to a refusal
 
   // MEMORIES
   localparam int unsigned MAP_FIFO_BEATS = 128;
