@@ -13,7 +13,7 @@ dict for {port bounds} [skr_direction [skr_port_delays unit_clk 0] output] {
   dict set bounds min [expr {[dict get $bounds min] - $tree_spread}]
   dict set unit_outputs $port $bounds
 }
-skr_time_unit_ports $unit_inputs $unit_outputs $::env(REPORTS_DIR)/6_port_latency.rpt
+skr_time_unit_ports $unit_inputs clk $unit_outputs $::env(REPORTS_DIR)/6_port_latency.rpt
 write_sdc $::env(RESULTS_DIR)/6_figures.sdc
 
 set figures_file [open $::env(REPORTS_DIR)/6_figures.rpt w]

@@ -2,7 +2,7 @@ source [file join [file dirname [info script]] unit_ports.tcl]
 
 # UNIT PORTS AT THE CLOCK TREE
 set unit_delays [skr_port_delays unit_clk 0]
-skr_time_unit_ports [skr_direction $unit_delays input] [skr_direction $unit_delays output] \
+skr_time_unit_ports [skr_direction $unit_delays input] unit_clk [skr_direction $unit_delays output] \
   $::env(REPORTS_DIR)/4_port_latency.rpt
 
 # TIMING REPAIR

@@ -64,6 +64,12 @@ set unit_out_max [expr {0.75 * $clk_period}]
 # flop at the BC corner is 30 ps, so an input may change 20 ps before its
 # own clock edge, and an output may change no earlier than that. Hold is
 # repaired inside the receiving unit.
+#
+# After clock tree synthesis the edge of an input is that of the earliest
+# flop or macro that captures it, and never earlier than the unit's earliest
+# flop (syn/unit_ports.tcl). Taking the unit's earliest flop for every input
+# added the skew inside the unit's own tree to the 50 ps limit, up to 25 ps
+# in the refiner, and padded each of its snapshot inputs for it.
 set skew_limit 50
 set fastest_clk_to_q 30
 set unit_in_min [expr {$fastest_clk_to_q - $skew_limit}]

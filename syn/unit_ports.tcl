@@ -66,12 +66,100 @@ proc skr_insertion {} {
   return [list $latest_pin $latest $earliest_pin $earliest]
 }
 
+# CAPTURE CLOCK OF AN INPUT
+# skr_net_capture returns the earliest clock pin, by its least arrival, of
+# the flops and macros that a net reaches through logic, as {arrival pin},
+# or an empty list where it reaches none. skr_capture_clocks maps every
+# clocked cell to its earliest clock pin. Nets are walked in the database
+# once each, and a clocked cell ends the walk. The database escapes the
+# brackets of some instance names, and the timer's names do not.
+proc skr_capture_clocks {} {
+  set clocks [dict create]
+  foreach pin [all_registers -clock_pins] {
+    set arrival [get_property $pin arrival_min_rise]
+    if {$arrival eq ""} { continue }
+    set cell_name [get_full_name [get_cells -of_objects $pin]]
+    if {![dict exists $clocks $cell_name] || $arrival < [lindex [dict get $clocks $cell_name] 0]} {
+      dict set clocks $cell_name [list $arrival $pin]
+    }
+  }
+  return $clocks
+}
+
+# The walk keeps its own stack, as logic cones are deeper than the
+# interpreter's nesting limit. A net is entered once to stack the nets its
+# logic drives and left once they are all known.
+proc skr_net_capture {start_net} {
+  global skr_capture_clocks skr_net_captures
+  set stack [list [list $start_net 0]]
+  while {[llength $stack] > 0} {
+    lassign [lindex $stack end] net entered
+    set net_name [$net getName]
+    if {!$entered} {
+      if {[dict exists $skr_net_captures $net_name]} {
+        set stack [lrange $stack 0 end-1]
+        continue
+      }
+      dict set skr_net_captures $net_name {}
+      lset stack end 1 1
+      foreach iterm [$net getITerms] {
+        if {![$iterm isInputSignal]} { continue }
+        set inst [$iterm getInst]
+        if {[dict exists $skr_capture_clocks [string map {\\ {}} [$inst getName]]]} { continue }
+        foreach output [$inst getITerms] {
+          if {![$output isOutputSignal] || [$output getNet] eq "NULL"} { continue }
+          if {![dict exists $skr_net_captures [[$output getNet] getName]]} {
+            lappend stack [list [$output getNet] 0]
+          }
+        }
+      }
+      continue
+    }
+
+    set stack [lrange $stack 0 end-1]
+    set best {}
+    foreach iterm [$net getITerms] {
+      if {![$iterm isInputSignal]} { continue }
+      set inst [$iterm getInst]
+      set inst_name [string map {\\ {}} [$inst getName]]
+      if {[dict exists $skr_capture_clocks $inst_name]} {
+        set found [list [dict get $skr_capture_clocks $inst_name]]
+      } else {
+        set found {}
+        foreach output [$inst getITerms] {
+          if {![$output isOutputSignal] || [$output getNet] eq "NULL"} { continue }
+          lappend found [dict get $skr_net_captures [[$output getNet] getName]]
+        }
+      }
+      foreach reached $found {
+        if {$reached ne "" && ($best eq "" || [lindex $reached 0] < [lindex $best 0])} {
+          set best $reached
+        }
+      }
+    }
+    dict set skr_net_captures $net_name $best
+  }
+  return [dict get $skr_net_captures [$start_net getName]]
+}
+
+proc skr_capture_pin {port_name} {
+  set bterm [[ord::get_db_block] findBTerm $port_name]
+  if {$bterm eq "NULL" || [$bterm getNet] eq "NULL"} { return {} }
+  return [skr_net_capture [$bterm getNet]]
+}
+
 # UNIT PORT TIMING
-# Inputs are launched from the clock pin of the latest flop for setup and of
-# the earliest flop for hold. A reference pin gives its own arrival at each
-# corner, where one latency would launch hold checks at WC from the BC least
-# and pad every input by the spread between the corners. The clock is clk,
-# because the source latency of unit_clk would be added to the pin's arrival.
+# Inputs are launched from the clock pin of the latest flop for setup. For
+# hold each input is launched from the earliest clock pin that captures it,
+# because the skew limit holds between the neighbour's flop and that pin,
+# and the earliest flop of the whole unit would add the skew inside this
+# unit's own tree to the limit. Where that pin is a macro's, clocked ahead of
+# every flop, the earliest flop is kept, as the neighbour's outputs leave
+# from flops at this unit's own insertion. A reference pin gives its own
+# arrival at each corner, where one latency would launch hold checks at WC
+# from the BC least and pad every input by the spread between the corners.
+# The clock is clk, because the source latency of unit_clk would be added to
+# the pin's arrival.
 #
 # The reference pin of an output delay is not honoured, so unit_clk takes the
 # latest insertion as a source latency (without -source it would be dropped
@@ -80,16 +168,29 @@ proc skr_insertion {} {
 # the spread instead, which captures hold checks at the least insertion.
 #
 # inputs and outputs map each port to its delays as they were before any
-# latency, and report names the file that keeps the insertion measured.
-proc skr_time_unit_ports {inputs outputs report} {
+# latency, input_clock names the clock of those input delays, and report
+# names the file that keeps the insertion measured. Every input delay of
+# input_clock is taken off first, because one with another reference pin
+# would stay in force beside the new one.
+proc skr_time_unit_ports {inputs input_clock outputs report} {
   lassign [skr_insertion] latest_pin latest earliest_pin earliest
   set spread [expr {$latest - $earliest}]
 
+  global skr_capture_clocks skr_net_captures
+  set skr_capture_clocks [skr_capture_clocks]
+  set skr_net_captures [dict create]
+  set captured 0
   dict for {port bounds} $inputs {
     set port_object [get_ports $port]
-    unset_input_delay $port_object
+    lassign [skr_capture_pin $port] capture_arrival capture_pin
+    if {$capture_pin eq "" || $capture_arrival <= $earliest} {
+      set capture_pin $earliest_pin
+    } else {
+      incr captured
+    }
+    unset_input_delay -clock $input_clock $port_object
     set_input_delay -clock clk -max [dict get $bounds max] -reference_pin $latest_pin $port_object
-    set_input_delay -clock clk -min [dict get $bounds min] -reference_pin $earliest_pin -add_delay $port_object
+    set_input_delay -clock clk -min [dict get $bounds min] -reference_pin $capture_pin -add_delay $port_object
   }
 
   set_clock_latency -source $latest [get_clocks unit_clk]
@@ -106,7 +207,8 @@ proc skr_time_unit_ports {inputs outputs report} {
   puts $report_file "insertion_min_ps $earliest"
   close $report_file
   puts "unit ports: insertion [format %.1f $earliest] to [format %.1f $latest] ps,\
-    setup from [get_full_name $latest_pin], hold from [get_full_name $earliest_pin]"
+    setup from [get_full_name $latest_pin], hold of $captured of [dict size $inputs] inputs\
+    from a later capture pin, of the others from [get_full_name $earliest_pin]"
 }
 
 # Reads back the insertion that a report of skr_time_unit_ports keeps.
