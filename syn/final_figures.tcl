@@ -33,6 +33,15 @@ foreach inst [$block getInsts] {
 puts $figures_file "cells $cells"
 puts $figures_file "macros $macros"
 
+# HOLD BUFFERS
+# The hold repair names its buffers hold<N>, and those left in the routed
+# design are counted.
+set hold_buffers 0
+foreach inst [$block getInsts] {
+  if {[regexp {^hold[0-9]+$} [$inst getName]]} { incr hold_buffers }
+}
+puts $figures_file "hold_buffers $hold_buffers"
+
 # Signal nets with more than one pin and no wire were left unrouted.
 set unrouted 0
 foreach net [$block getNets] {

@@ -3,14 +3,25 @@ import json
 import pathlib
 import sys
 
-FIGURES = ["cells", "macros", "unrouted_nets", "setup_slack_ps_WC", "hold_slack_ps_WC",
-           "setup_slack_ps_BC", "hold_slack_ps_BC"]
+FIGURES = ["cells", "macros", "hold_buffers", "unrouted_nets", "setup_slack_ps_WC",
+           "hold_slack_ps_WC", "setup_slack_ps_BC", "hold_slack_ps_BC"]
 LATENCY_FIGURES = ["insertion_max_ps", "insertion_min_ps"]
 COLUMNS = ["cells", "macros", "area_um2", "setup_slack_ps_WC", "hold_slack_ps_WC",
-           "setup_slack_ps_BC", "hold_slack_ps_BC", "drc", "unrouted_nets",
-           "insertion_max_ps", "insertion_min_ps", "seconds"]
+           "setup_slack_ps_BC", "hold_slack_ps_BC", "drc", "unrouted_nets", "hold_inserted",
+           "hold_buffers", "insertion_max_ps", "insertion_min_ps", "seconds"]
 HEADINGS = ["cells", "macros", "area_um2", "setup_WC", "hold_WC", "setup_BC", "hold_BC",
-            "drc", "unrouted", "clk_max", "clk_min", "seconds"]
+            "drc", "unrouted", "hold_ins", "hold_left", "clk_max", "clk_min", "seconds"]
+# Stages whose timing repair pads hold, each with the prefix of its metrics.
+HOLD_STAGES = {"2_1_floorplan": "floorplan", "4_1_cts": "cts", "5_1_grt": "globalroute"}
+
+
+def hold_inserted(logs):
+    """Hold buffers that the flow's metrics give as inserted, over its repairs."""
+    total = 0
+    for stage, prefix in HOLD_STAGES.items():
+        metrics = json.loads((logs / f"{stage}.json").read_text())
+        total += int(metrics[f"{prefix}__design__instance__count__hold_buffer"])
+    return total
 
 
 def read_block(folder):
@@ -39,6 +50,13 @@ def read_block(folder):
     if drc_lines != values["drc"]:
         raise ValueError(f"{top}: router counts {values['drc']:.0f} violations, its report {drc_lines}")
 
+    # A hold buffer is never put in by another step, so the routed design
+    # cannot hold more of them than the repairs inserted.
+    values["hold_inserted"] = float(hold_inserted(logs))
+    if values["hold_buffers"] > values["hold_inserted"]:
+        raise ValueError(f"{top}: {values['hold_buffers']:.0f} hold buffers in the design, "
+                         f"{values['hold_inserted']:.0f} inserted by the flow's metrics")
+
     finish = json.loads((logs / "6_report.json").read_text())
     values["area_um2"] = float(finish["finish__design__instance__area"])
     values["seconds"] = float((folder / "seconds.txt").read_text())
@@ -60,7 +78,8 @@ def route_note(folder):
 
 def main():
     status = 0
-    print("slacks and clock insertion (largest, least) in ps, run time in seconds")
+    print("slacks and clock insertion (largest, least) in ps, hold buffers inserted by the flow and")
+    print("left in the routed design, run time in seconds")
     print(f"{'top':18}" + "".join(f"{name:>10}" for name in HEADINGS))
     for argument in sys.argv[1:]:
         folder = pathlib.Path(argument)
