@@ -211,7 +211,8 @@ PNR_BLOCKS := axi_wr_arb base_writer ring_writer fetch filter_bank detect select
 pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/skr_$(1)/base
 pnr_reports = $(PNR_DIR)/$(1)/flow/reports/asap7/skr_$(1)/base
 
-.PHONY: pnr pnr-report pnr-equiv $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix pnr-equiv-,$(PNR_BLOCKS))
+.PHONY: pnr pnr-report pnr-equiv $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix pnr-equiv-,$(PNR_BLOCKS)) \
+        $(addprefix pnr-hold-,$(PNR_BLOCKS))
 
 # The release checks close with the whole engine's synthesis and its
 # gate-level runs. Synthesis writes its netlist even where it misses the
@@ -238,6 +239,18 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	  || { tail -n 30 $(PNR_DIR)/$*/flow.log; echo "layout of skr_$*: FAILED"; exit 1; }
 	@echo $$(( $$(date +%s) - $$(cat $(PNR_DIR)/$*/start.txt) )) > $(PNR_DIR)/$*/seconds.txt
 	@python3 $(ROOT)/syn/pnr_figures.py $(PNR_DIR)/$*
+
+# The hold buffers of a routed unit, charged to the endpoints they pad, with
+# what each endpoint missed without them (syn/hold_causes.tcl).
+$(addprefix pnr-hold-,$(PNR_BLOCKS)): pnr-hold-%:
+	@if [ ! -s $(call pnr_results,$*)/6_final.odb ]; then echo "hold causes of skr_$*: FAILED, no routed database"; exit 1; fi
+	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+	  SKR_TOP=skr_$* WORK_HOME=$(PNR_DIR)/$*/flow FLOW_HOME=$(FLOW_HOME) \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
+	  RUN_SCRIPT=$(ROOT)/syn/hold_causes.tcl RUN_LOG_NAME_STEM=6_hold_causes run \
+	  > $(PNR_DIR)/$*/hold_causes.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/$*/hold_causes.log; echo "hold causes of skr_$*: FAILED"; exit 1; }
+	@cat $(call pnr_reports,$*)/6_hold_causes.rpt
 
 # The routed netlist is proved against a reference of the sources that its
 # synthesis read, with that synthesis' stages as hints. Physical-only cells
