@@ -1038,9 +1038,10 @@ left out, because a unit output leaves from a flop and a macro's clock pin
 can sit far earlier on the tree than any flop (38.7 ps against about 90 ps
 in the fetcher), which would pad every input for hold by the difference.
 
-- Each unit input is timed from the clock pin of the latest flop for setup
-  and of the earliest flop for hold, given as a reference pin, so every
-  corner uses its own arrival at that pin.
+- Each unit input is timed from the clock pin of the latest flop for setup.
+  For hold it is timed from the earliest clock pin that captures it, but
+  never from one earlier than the earliest flop. Both are given as
+  reference pins, so every corner uses its own arrival at the pin.
 - ``unit_clk`` gets the largest insertion as its source latency, which
   captures the outputs' setup checks there.
 - Every unit output's min delay is raised by the spread between the largest
@@ -1058,12 +1059,136 @@ the extracted wires and sets the port delays again in the same way. Both
 measurements are kept among the layout reports (``4_port_latency.rpt`` and
 ``6_port_latency.rpt``), and the table of layout figures shows the second.
 
-Because every input is timed for hold from the earliest clock pin, a tree
+The skew limit holds between the neighbour's flop and the pin that
+captures the input, so the hold check of an input starts from that pin.
+Timing every input from the unit's earliest flop, as the release did, added
+the skew inside the unit's own tree to the 50 ps limit (up to 25 ps in the
+refiner). An input captured only by macros clocked ahead of every flop is
+still timed from the earliest flop, because the neighbour's outputs leave
+from flops.
+
+Because the outputs' hold checks capture at the least insertion, a tree
 that clocks macros well ahead of the flops adds that difference to the hold
-padding of every input. The record merge's clock tree is therefore built
+padding. The record merge's clock tree is therefore built
 with a skew limit of 60 ps over its flops and macros. Without the limit its
 copy buffer macros were clocked about 250 ps ahead of the flops, and the hold
 repair stopped at its buffer limit with hold missed by 125 ps at BC.
+
+Hold repair
+~~~~~~~~~~~
+
+The router's timing repair pads with buffers every path that would miss
+hold at BC by less than the repair margin (10 ps, more in the units that
+``syn/config.mk`` names). ``make pnr-hold-BLOCK`` runs
+``syn/hold_causes.tcl`` on a routed unit. It charges every hold buffer to
+the endpoints it pads and splits what each endpoint missed without them
+into the skew from launch to capture, the library's hold, the uncertainty,
+the input's min delay and the delay of the path. The table of layout
+figures gives the count of every unit.
+
+Three things set most of the padding:
+
+- Every hold check carries the 40 ps uncertainty of the clock on top of the
+  library's hold (about 13 ps for a flop at BC, up to 30 ps at slow data
+  slews).
+  A flop that feeds the next one through a wire alone (33 ps from clock to
+  output at BC, plus the wire) therefore misses hold by a few ps and takes
+  one or two buffers, although the two clock pins are within 1 ps. Delay
+  lines of tags and operands along a pipeline are made of such pairs.
+- A unit input may change 20 ps before its capture edge, and the path from
+  the port to the first flop is a wire of about 20 ps. Each input bit
+  therefore needs about 60 ps of padding (20 ps, the 40 ps uncertainty and
+  the library's hold, less the wire).
+- The macro library asks for 50 ps of hold, and 50 ps of setup, on every
+  input pin of every ASAP7 fake macro (``fakeregfile_32x46``,
+  ``fakeram7_256x256``, ``fakeram_256x128``, ``fakeram7_2048x39``), whatever
+  the slews. With the uncertainty, a macro input needs its data to change
+  no earlier than about 90 ps after its clock edge. Where a macro is
+  written from a flop of its own unit, the tree clocks the macro 38 to
+  50 ps ahead of the flops and the flop's clock to output covers most of
+  the rest.
+  Where a macro is written straight from an engine input, nothing covers
+  it, because an engine input is timed from the clock at its root and the
+  macro's whole insertion (58 ps at BC in the fetcher) adds to its hold.
+
+The refiner and the fetcher take the most buffers for their size. These
+are their figures on the RTL of release 1.1, from the hold cause report of
+a layout before and of one after inputs were timed from their capture pins.
+Endpoints and misses are those of the second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - paths
+     - endpoints
+     - buffers before
+     - buffers after
+     - missed without buffers (ps)
+   * - refiner
+     - flop to flop
+     - 9,694
+     - 16,201
+     - 16,329
+     - 4.7
+   * - refiner
+     - unit input to flop
+     - 2,519
+     - 12,757
+     - 11,207
+     - 58.7 (69.5 before)
+   * - refiner
+     - flop to macro
+     - 2,242
+     - 2,131
+     - 2,416
+     - -7.7
+   * - refiner
+     - all
+     -
+     - 31,095
+     - 29,966
+     -
+   * - fetcher
+     - engine input to macro
+     - 641
+     - 1,413
+     - 1,415
+     - 103.2
+   * - fetcher
+     - flop to flop
+     - 857
+     - 800
+     - 802
+     - -5.4
+   * - fetcher
+     - unit input to flop
+     - 233
+     - 708
+     - 664
+     - 55.4
+   * - fetcher
+     - all
+     -
+     - 2,996
+     - 2,956
+     -
+
+In the refiner, the snapshot register takes 10,154 buffers (2,092 bits,
+each missing 63.8 ps) and the delay lines of the fit's tags and operands
+(``tag_delay_r``, ``u_fit.solve_delay_r``) take 8,253. The snapshot store
+behind the register takes 2,161, since its write data leave flops that the
+tree clocks 38 ps after the macros. Before the change the snapshot inputs
+were timed from a flop 10 ps ahead of their own on average, and the refiner
+missed hold at BC by 1.2 ps (``i_cand`` into ``snap_r``), 24.6 ps after that
+flop. In the fetcher, the R data written straight into the read buffer
+macros take 1,410 buffers (103.9 ps each: 58 ps of insertion, 58 ps of
+hold and the uncertainty, less the 20 ps min delay and the wire), and the
+stripe command register 622. The fetcher's tree spans only 6 ps at BC, so
+the change of reference leaves it as it was.
+
+A register in front of the fetcher's read buffer would not help, because
+its flops sit 107 ps into the tree against the macros' 58 ps.
 
 A port that carries a setting held static through a pass (frame
 parameters, kernels, thresholds captured at frame start) may be excepted
