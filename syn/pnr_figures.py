@@ -12,6 +12,7 @@ COLUMNS = ["cells", "macros", "area_um2", "setup_slack_ps_WC", "hold_slack_ps_WC
 HEADINGS = ["cells", "macros", "area_um2", "setup_WC", "hold_WC", "setup_BC", "hold_BC",
             "drc", "unrouted", "hold_ins", "hold_left", "clk_max", "clk_min", "seconds"]
 # Stages whose timing repair pads hold, each with the prefix of its metrics.
+# A stage records the count only where its repair inserted hold buffers.
 HOLD_STAGES = {"2_1_floorplan": "floorplan", "4_1_cts": "cts", "5_1_grt": "globalroute"}
 
 
@@ -20,7 +21,7 @@ def hold_inserted(logs):
     total = 0
     for stage, prefix in HOLD_STAGES.items():
         metrics = json.loads((logs / f"{stage}.json").read_text())
-        total += int(metrics[f"{prefix}__design__instance__count__hold_buffer"])
+        total += int(metrics.get(f"{prefix}__design__instance__count__hold_buffer", 0))
     return total
 
 
