@@ -78,8 +78,17 @@ SKR_HOLD_MARGIN_skr_window := 20
 # than at clock tree synthesis, where the repair had aimed at 10 ps.
 SKR_HOLD_MARGIN_skr_regs := 25
 
+# The write arbiter pads about half as many buffers as it has cells for
+# hold, mostly in register slices whose flops feed themselves through a
+# mux. The repairs at clock tree synthesis and at global routing both
+# stopped at their cap of 20% of the cells, and one slice flop then missed
+# hold at BC by 0.2 ps after routing. The repair after clock tree synthesis
+# may therefore add up to 60%.
+SKR_HOLD_BUFFER_PERCENT_skr_axi_wr_arb := 60
+
 export SETUP_SLACK_MARGIN ?= 0
 export HOLD_SLACK_MARGIN ?= $(or $(SKR_HOLD_MARGIN_$(DESIGN_NAME)),10)
+export SKR_HOLD_BUFFER_PERCENT ?= $(SKR_HOLD_BUFFER_PERCENT_$(DESIGN_NAME))
 export TNS_END_PERCENT ?= 100
 
 # HOOKS

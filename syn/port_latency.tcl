@@ -7,7 +7,12 @@ skr_time_unit_ports [skr_direction $unit_delays input] unit_clk [skr_direction $
 
 # TIMING REPAIR
 # The flow repairs timing before this hook, so syn/config.mk skips that and
-# the repair runs here on the port delays above.
-repair_timing_helper
+# the repair runs here on the port delays above. syn/config.mk may raise the
+# cap on the buffers that its hold repair adds.
+set hold_args {}
+if {[info exists ::env(SKR_HOLD_BUFFER_PERCENT)] && $::env(SKR_HOLD_BUFFER_PERCENT) ne ""} {
+  lappend hold_args -max_buffer_percent $::env(SKR_HOLD_BUFFER_PERCENT)
+}
+repair_timing_helper {*}$hold_args
 detailed_placement
 check_placement -verbose
