@@ -1067,9 +1067,9 @@ refiner). An input captured only by macros clocked ahead of every flop is
 still timed from the earliest flop, because the neighbour's outputs leave
 from flops.
 
-Because the outputs' hold checks capture at the least insertion, a tree
-that clocks macros well ahead of the flops adds that difference to the hold
-padding. The record merge's clock tree is therefore built
+When every input was timed for hold from the earliest clock pin, a tree
+that clocked macros well ahead of the flops added that difference to the
+hold padding of every input. The record merge's clock tree is therefore built
 with a skew limit of 60 ps over its flops and macros. Without the limit its
 copy buffer macros were clocked about 250 ps ahead of the flops, and the hold
 repair stopped at its buffer limit with hold missed by 125 ps at BC.
