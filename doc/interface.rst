@@ -157,7 +157,7 @@ frame affects only the next one. Live registers act at once.
      - live
      - build
      - bit 0 ``DESC_EN``, bit 1 ``BUDGET_EN``, bits 15:12 major version
-       (1), bits 11:8 minor version (0)
+       (1), bits 11:8 minor version (1)
    * - 0x008
      - ``CTRL``
      - WO

@@ -269,7 +269,7 @@ are not in the build yet.
      - reset values, unmapped addresses, byte lanes of every writable
        register, read-only writes (the counters up to
        ``CNT_MERGE_CYCLES``), W1C, every configuration check code 1 to 16,
-       the read index range, ``BUILD`` version 1.0
+       the read index range, ``BUILD`` version 1.1
    * - ``staged``
      - staged registers during a frame, held start and overrun, a new ring
        waiting with ``DRAIN_WAIT``, an abort of a waiting start

@@ -81,7 +81,7 @@
 #define SKR_BUILD_MINOR_SHIFT   8u
 #define SKR_BUILD_MINOR_MASK    (0xFu << SKR_BUILD_MINOR_SHIFT)
 #define SKR_BUILD_MAJOR         1u
-#define SKR_BUILD_MINOR         0u
+#define SKR_BUILD_MINOR         1u
 #define SKR_BUILD_VERSION       (SKR_BUILD_MAJOR << 4 | SKR_BUILD_MINOR)
 
 /* CTRL */

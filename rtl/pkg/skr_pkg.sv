@@ -218,7 +218,7 @@ package skr_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_COEF = 12'h400;  // + 0x200 bank + 0x40 scale + 4 tap
 
   localparam logic [31:0] ID_VALUE = 32'h534B_5231;
-  localparam logic [7:0] VERSION = 8'h10;  // major 1 in bits 7:4, minor 0 in bits 3:0
+  localparam logic [7:0] VERSION = 8'h11;  // major 1 in bits 7:4, minor 1 in bits 3:0
 
   // CTRL, STATUS, INTERRUPT AND ERROR FIELDS
   localparam int unsigned CTRL_START = 0;

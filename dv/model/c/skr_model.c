@@ -30,7 +30,7 @@
 
 /* BUILD */
 #define VERSION_MAJOR 1
-#define VERSION_MINOR 0
+#define VERSION_MINOR 1
 
 enum {
   CNT_CANDIDATES,
