@@ -13,6 +13,4 @@ fakeram_32x46.sv
 fakeram_512x8.sv
 fakeram_64x20.sv
 fakeram_64x22.sv
-fakeregfile_128x64.sv
 fakeregfile_32x46.sv
-fakeregfile_64x64.sv
