@@ -23,7 +23,7 @@ $(foreach file,$(FORMAL_FILES),$(foreach task,$(FORMAL_TASKS.$(file)), \
   $(eval FORMAL_SOURCE.$(file)_$(task) := $(FORMAL_DIR)/$(file).sby) \
   $(eval FORMAL_TASK.$(file)_$(task) := $(task))))
 
-# The detector's capture proof has its own folder and runs in test-detect too.
+# The detector's capture proof has its own folder.
 FORMAL_SOURCE.capture_ctrl := $(ROOT)/dv/unit/detect/formal/capture_ctrl.sby
 
 FORMAL_PROOFS := $(foreach file,$(FORMAL_FILES),$(addprefix $(file)_,$(FORMAL_TASKS.$(file)))) \

@@ -16,9 +16,10 @@ DETECT_CASE_FILES := $(foreach case,$(DETECT_CASES),$(DETECT_BUILD)/case$(case)/
 UNIT_COVERAGE += $(DETECT_CASES:%=$(UNIT_COVERAGE_DIR)/detect_case%.dat)
 UNIT_VERILATOR_TARGETS += test-detect-verilator
 
-.PHONY: test-detect test-detect-sim test-detect-verilator formal-detect
+.PHONY: test-detect test-detect-sim test-detect-verilator
 
-test-detect: test-detect-sim test-detect-verilator formal-detect
+# The capture proof runs in make formal (capture_ctrl).
+test-detect: test-detect-sim test-detect-verilator
 
 # Case N is the NumPy model's stream and candidate list for seed N.
 $(DETECT_BUILD)/case%/passes.txt: $(DETECT_UNIT_DIR)/detect_model.py
@@ -49,11 +50,3 @@ test-detect-verilator: $(DETECT_BUILD)/verilator/tb_detect $(DETECT_CASE_FILES)
 	    && grep -q "tb_detect: PASS" $$log || { tail -20 $$log; exit 1; }; \
 	done
 	@echo "test-detect-verilator: passed"
-
-# Proves that no candidate leaves capture unwritten, whatever the flags, bubbles,
-# other freezes and queue head do.
-formal-detect:
-	@mkdir -p $(DETECT_BUILD)
-	cd $(DETECT_UNIT_DIR)/formal && sby -f -d $(abspath $(DETECT_BUILD))/formal capture_ctrl.sby \
-	  > $(abspath $(DETECT_BUILD))/formal.log 2>&1 || (tail -20 $(abspath $(DETECT_BUILD))/formal.log; exit 1)
-	@echo "formal-detect: passed"
