@@ -12,13 +12,13 @@ MUTANT_IDS ?=
 
 .PHONY: mutants mutants-draw
 
-# Made in one make with test, the mutants wait for it, and the tests that it
-# passed serve as their baseline instead of running again.
+# Made in one make with test, the mutants wait for the simulator's unit and
+# top-level tests, whose passes serve as their baseline instead of running
+# again. They need no Verilator run, so they overlap the Verilator tests.
 MUTANT_AFTER_TEST := $(filter test,$(MAKECMDGOALS))
-MUTANT_PASSED = $(if $(MUTANT_AFTER_TEST),$(TEST_TARGETS) $(UNIT_TEST_TARGETS:%=%-sim) \
-  $(UNIT_TEST_TARGETS:%=%-verilator))
+MUTANT_PASSED = $(if $(MUTANT_AFTER_TEST),$(UNIT_TEST_TARGETS:%=%-sim) test-top)
 
-mutants: $(MUTANT_AFTER_TEST)
+mutants: $(MUTANT_PASSED)
 	python3 -B $(ROOT)/dv/mutants/run.py --root $(ROOT) --table $(MUTANT_TABLE) \
 	  --waivers $(MUTANT_WAIVERS) --build $(MUTANT_DIR) --timeout $(MUTANT_TIMEOUT) \
 	  --units "$(MUTANT_UNITS)" --ids "$(MUTANT_IDS)" --passed "$(MUTANT_PASSED)" \
