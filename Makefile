@@ -5,11 +5,10 @@ BUILD ?= $(ROOT)/build
 export ROOT BUILD
 
 .DEFAULT_GOAL := help
-.PHONY: help lint test test-seed2 elab perf synth synth-unit gate mutants coverage scenes check-scales accuracy formal clean
+.PHONY: help lint test elab perf synth synth-unit gate mutants coverage scenes check-scales accuracy formal clean
 
 help:
 	@echo "make lint elab test   checks run on every change"
-	@echo "make test-seed2       the top-level tests again on seed 2, part of the checks"
 	@echo "make regress SEEDS=N  the top-level tests on seeds 1 to N in both simulators"
 	@echo "make coverage         line, branch and cover point figures of the Verilator runs"
 	@echo "make perf             filter bank, keypoint and merge figures on 1024x256 passes"
@@ -49,9 +48,6 @@ UNIT_TEST_TARGETS := test-fetch test-filter test-detect test-arith test-recip te
 TEST_TARGETS := $(UNIT_TEST_TARGETS) test-top test-top-verilator
 
 test: $(TEST_TARGETS)
-
-# The top-level tests again on a second seed, in both simulators.
-test-seed2: test-top-seed2 test-top-verilator-seed2
 
 perf: perf-front perf-merge
 

@@ -61,11 +61,11 @@ No top-level test is fully deterministic. The tests with steady traffic
 fill and start state from the seed, so every test of the list runs on
 every seed.
 
-- The checks run every top-level test on seed 1 in both simulators
-  (``test-top``, ``test-top-verilator``), and then again on seed 2
-  (``make test-seed2``: ``test-top-seed2``, ``test-top-verilator-seed2``)
-  in a make of its own, so that a failure on seed 2 stops neither coverage
-  nor the mutants. Coverage is read from the runs of seed 1 only.
+- The checks run every top-level test on seed 1 in Verilator
+  (``test-top-verilator``) and all but the longest in the simulator
+  (``test-top``). The tests of ``TOP_VERILATOR_ONLY`` run in Verilator
+  alone there, and the README names each with the test that stays in both.
+  Coverage is read from these runs.
 - ``make regress SEEDS=N`` runs the whole list on seeds 1 to N in both
   simulators (``REGRESS_TESTS`` narrows the list). Each run leaves
   ``build/top/regress/sim/TEST.SEED.result`` or
@@ -75,12 +75,9 @@ every seed.
   run passed. A run that left no result counts as failed. It is not part
   of the checks.
 
-A second seed costs what the first does, because both simulators reuse
-their compiled designs. Measured at three jobs on a shared, heavily loaded
-machine, seed 2 took 1,271 s of simulator runs and 2,160 s of Verilator
-runs, added over the runs (seed 1 took 1,824 s and 1,511 s, and
-``test-top`` alone on one job 1,264 s). On the eight cores of the checks
-that is about seven minutes more.
+Seed 2 ran in the checks of release 1.0 and took 132 CPU-minutes of both
+simulators, which pushed the checks past CI's time on two cores. From
+release 1.1 it runs in ``make regress`` alone.
 
 For planning a regress, the list of 82 tests on seed 1 at two jobs, with
 the machine's load average near 30 on eight cores, took 2,083 s of

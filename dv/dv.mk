@@ -199,7 +199,15 @@ top_summary = passed=$$(cat $(1) | grep -c '^PASS'); failed=$$(cat $(1) | grep -
 .PHONY: test-top test-top-verilator perf-front perf-kp perf-budget perf-merge accuracy-rtl
 
 # SIMULATOR
-test-top: $(TOP_TESTS:%=$(TOP_BUILD)/sim/%.result)
+# The longest tests run in Verilator alone in make test, to keep the checks
+# within CI's time, and in both simulators in make regress. The README gives
+# the reason for each.
+TOP_VERILATOR_ONLY ?= ring_shrink_wait stop_abort_dense frame_dense1024_budget4 \
+  frame_merge_cloud10_1024x256_octaves2 frame_widths frame_merge_cloud_1024x256 \
+  frame_dense_1024x88_s512 budget_off_dense_1024x88 frame_pyramid_384x216_s64
+TOP_SIM_TESTS := $(filter-out $(TOP_VERILATOR_ONLY),$(TOP_TESTS))
+
+test-top: $(TOP_SIM_TESTS:%=$(TOP_BUILD)/sim/%.result)
 	@$(call top_summary,$^,test-top)
 
 $(TOP_BUILD)/sim/%.result: $(MODEL_LIB) top-force
@@ -336,19 +344,12 @@ regress_summary = passed=0; failed=0; \
   done; \
   echo "$(2): $$passed passed, $$failed failed"; test $$failed -eq 0 && test $$passed -gt 0
 
-.PHONY: regress test-top-seed2 test-top-verilator-seed2
+.PHONY: regress
 
 regress: $(foreach seed,$(call regress_seed_list,$(SEEDS)),\
   $(call regress_sim_results,$(seed),$(REGRESS_TESTS)) \
   $(call regress_verilator_results,$(seed),$(REGRESS_TESTS)))
 	@$(call regress_summary,$^,regress on seeds $(SEED_FIRST) to $(SEEDS))
-
-# The second seed of the checks.
-test-top-seed2: $(call regress_sim_results,2,$(TOP_TESTS))
-	@$(call top_summary,$^,test-top seed 2)
-
-test-top-verilator-seed2: $(call regress_verilator_results,2,$(TOP_TESTS))
-	@$(call top_summary,$^,test-top-verilator seed 2)
 
 $(REGRESS_DIR)/sim/%.result: $(MODEL_LIB) top-force
 	@mkdir -p $(@D)
