@@ -47,7 +47,7 @@ UNIT_TEST_TARGETS := test-fetch test-filter test-detect test-arith test-recip te
   test-desc test-seq test-window test-select test-merge
 TEST_TARGETS := $(UNIT_TEST_TARGETS) test-top test-top-verilator
 
-test: $(TEST_TARGETS)
+test: $(TOP_VERILATOR_BUILDS) $(TEST_TARGETS)
 
 perf: perf-front perf-merge
 

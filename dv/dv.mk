@@ -265,9 +265,13 @@ perf-merge: $(TOP_BUILD)/sim/perf_merge.result
 # plan, bound into the RTL. Verilator's default -Os runs these tests at half
 # the speed of -O1, and -O2 builds far longer than -O1 to gain a seventh, so
 # the units' -O1 serves here too.
+# The other builds run five tests between them, so their model is compiled
+# without optimization. At -O1 one took 12 CPU-minutes to compile, at -O0 4,
+# which outweighs the slower runs.
 TOP_VERILATOR_DIR := $(TOP_BUILD)/verilator
 TOP_VERILATOR_BIN := $(TOP_VERILATOR_DIR)/Vtb_skr_sift
 TOP_VERILATOR_OPT ?= $(UNIT_VERILATOR_OPT)
+TOP_PARAM_VERILATOR_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TOP_VERILATOR_TESTS := $(foreach test,$(TOP_TESTS),$(if $(TOP_PARAMS.$(test)),,$(test)))
 TOP_PARAM_TESTS := $(foreach test,$(TOP_TESTS),$(if $(TOP_PARAMS.$(test)),$(test)))
 top_space := $() $()
@@ -279,9 +283,9 @@ TOP_COVERAGE := $(TOP_VERILATOR_RESULTS:%.result=%.dat)
 test-top-verilator: $(TOP_VERILATOR_RESULTS)
 	@$(call top_summary,$^,test-top-verilator)
 
-# $(call top_verilator_build,DIR,PARAMS)
+# $(call top_verilator_build,DIR,PARAMS,OPTIMIZATION)
 top_verilator_build = $(TOP_VERILATOR) --cc --exe --build -j 2 -F $(ROOT)/dv/verilator/verilator.f \
-  -MAKEFLAGS "$(TOP_VERILATOR_OPT) $(UNIT_OBJCACHE)" $(foreach param,$(2),-G$(param)) --Mdir $(1)/obj \
+  -MAKEFLAGS "$(3) $(UNIT_OBJCACHE)" $(foreach param,$(2),-G$(param)) --Mdir $(1)/obj \
   --top-module tb_skr_sift -o $(1)/Vtb_skr_sift $(foreach list,$(TOP_LISTS),-F $(list)) \
   -F $(ROOT)/dv/coverage/coverage.f $(ROOT)/dv/verilator/main.cpp $(MODEL_ARCHIVE) \
   > $(1)/build.log 2>&1 || (tail -30 $(1)/build.log; exit 1)
@@ -298,7 +302,7 @@ TOP_VERILATOR_DEPS := $(MODEL_ARCHIVE) $(ROOT)/dv/verilator/main.cpp $(ROOT)/dv/
 
 $(TOP_VERILATOR_BIN): $(TOP_VERILATOR_DEPS) top-force
 	@mkdir -p $(@D)
-	$(call top_verilator_build,$(TOP_VERILATOR_DIR),)
+	$(call top_verilator_build,$(TOP_VERILATOR_DIR),,$(TOP_VERILATOR_OPT))
 
 $(TOP_VERILATOR_DIR)/%.result: $(TOP_VERILATOR_BIN) top-force
 	@$(call top_verilator_run,$(TOP_VERILATOR_DIR),$*,$(TOP_SEED),$(TOP_VERILATOR_DIR)/$*)
@@ -306,7 +310,7 @@ $(TOP_VERILATOR_DIR)/%.result: $(TOP_VERILATOR_BIN) top-force
 define top_param_rules
 $(1)/Vtb_skr_sift: $(TOP_VERILATOR_DEPS) top-force
 	@mkdir -p $(1)
-	$$(call top_verilator_build,$(1),$(2))
+	$$(call top_verilator_build,$(1),$(2),$(TOP_PARAM_VERILATOR_OPT))
 
 $(1)/%.result: $(1)/Vtb_skr_sift top-force
 	@$$(call top_verilator_run,$(1),$$*,$(TOP_SEED),$(1)/$$*)
@@ -315,6 +319,10 @@ top_param_seen :=
 $(foreach test,$(TOP_PARAM_TESTS),$(if $(filter $(call top_param_dir,$(test)),$(top_param_seen)),,\
   $(eval top_param_seen += $(call top_param_dir,$(test)))\
   $(eval $(call top_param_rules,$(call top_param_dir,$(test)),$(TOP_PARAMS.$(test))))))
+
+# Every build of the top, which make test starts first because each takes
+# far longer than any single run.
+TOP_VERILATOR_BUILDS := $(TOP_VERILATOR_BIN) $(top_param_seen:%=%/Vtb_skr_sift)
 
 top-force:
 
