@@ -5,7 +5,7 @@ BUILD ?= $(ROOT)/build
 export ROOT BUILD
 
 .DEFAULT_GOAL := help
-.PHONY: help lint test elab perf synth synth-unit gate mutants coverage scenes check-scales accuracy formal clean
+.PHONY: help lint test models elab perf synth synth-unit gate mutants coverage scenes check-scales accuracy formal clean
 
 help:
 	@echo "make lint elab test   checks run on every change"
@@ -48,6 +48,10 @@ UNIT_TEST_TARGETS := test-fetch test-filter test-detect test-arith test-recip te
 TEST_TARGETS := $(UNIT_TEST_TARGETS) test-top test-top-verilator
 
 test: $(TOP_VERILATOR_BUILDS) $(TEST_TARGETS)
+
+# A build whose input is still being made waits until make has started every
+# later target of test, so the C model is best made in a make of its own.
+models: $(MODEL_ARCHIVE) $(MODEL_LIB)
 
 perf: perf-front perf-merge
 
