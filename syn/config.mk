@@ -73,6 +73,11 @@ SKR_HOLD_MARGIN_skr_merge := 15
 # measured on them took about 11 ps off what the repair had left.
 SKR_HOLD_MARGIN_skr_window := 20
 
+# At 10 ps the filter bank missed hold at BC by 11.4 ps after routing, from
+# i_pix[20] into u_vert.in_pix_r[20], where global routing had left 10 ps.
+# Its pixel and kernel inputs lost up to 21 ps to the extracted wires.
+SKR_HOLD_MARGIN_skr_filter_bank := 30
+
 # The register file's counter increment inputs missed hold at BC by 1.6 ps
 # once the insertion was measured on the extracted wires, 12.7 ps earlier
 # than at clock tree synthesis, where the repair had aimed at 10 ps.
