@@ -1228,6 +1228,14 @@ the change of reference leaves it as it was.
 A register in front of the fetcher's read buffer would not help, because
 its flops sit 107 ps into the tree against the macros' 58 ps.
 
+Over the fourteen units laid out for release 1.1 (all but the descriptor),
+197,305 hold buffers were left in the routed designs. Paths from flop to
+flop take 73% of them, unit inputs 22%, macro inputs 4% and engine inputs
+1%. Most flop-to-flop paths meet hold without a buffer but not the repair
+margin, so a raised margin raises the count of the whole unit. The filter
+bank, whose repair aims at 30 ps, took 65,652 buffers, against 21,993 at
+10 ps, where its pixel inputs missed hold after routing.
+
 A port that carries a setting held static through a pass (frame
 parameters, kernels, thresholds captured at frame start) may be excepted
 with a false path from the port. These exceptions are listed one per line,
