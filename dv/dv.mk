@@ -199,7 +199,15 @@ top_summary = passed=$$(cat $(1) | grep -c '^PASS'); failed=$$(cat $(1) | grep -
 .PHONY: test-top test-top-verilator perf-front perf-kp perf-budget perf-merge accuracy-rtl
 
 # SIMULATOR
-test-top: $(TOP_TESTS:%=$(TOP_BUILD)/sim/%.result)
+# The longest tests run in Verilator alone in make test, to keep the checks
+# within CI's time, and in both simulators in make regress. The README gives
+# the reason for each.
+TOP_VERILATOR_ONLY ?= ring_shrink_wait stop_abort_dense frame_dense1024_budget4 \
+  frame_merge_cloud10_1024x256_octaves2 frame_widths frame_merge_cloud_1024x256 \
+  frame_dense_1024x88_s512 budget_off_dense_1024x88 frame_pyramid_384x216_s64
+TOP_SIM_TESTS := $(filter-out $(TOP_VERILATOR_ONLY),$(TOP_TESTS))
+
+test-top: $(TOP_SIM_TESTS:%=$(TOP_BUILD)/sim/%.result)
 	@$(call top_summary,$^,test-top)
 
 $(TOP_BUILD)/sim/%.result: $(MODEL_LIB) top-force
@@ -257,9 +265,13 @@ perf-merge: $(TOP_BUILD)/sim/perf_merge.result
 # plan, bound into the RTL. Verilator's default -Os runs these tests at half
 # the speed of -O1, and -O2 builds far longer than -O1 to gain a seventh, so
 # the units' -O1 serves here too.
+# The other builds run five tests between them, so their model is compiled
+# without optimization. At -O1 one took 12 CPU-minutes to compile, at -O0 4,
+# which outweighs the slower runs.
 TOP_VERILATOR_DIR := $(TOP_BUILD)/verilator
 TOP_VERILATOR_BIN := $(TOP_VERILATOR_DIR)/Vtb_skr_sift
 TOP_VERILATOR_OPT ?= $(UNIT_VERILATOR_OPT)
+TOP_PARAM_VERILATOR_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TOP_VERILATOR_TESTS := $(foreach test,$(TOP_TESTS),$(if $(TOP_PARAMS.$(test)),,$(test)))
 TOP_PARAM_TESTS := $(foreach test,$(TOP_TESTS),$(if $(TOP_PARAMS.$(test)),$(test)))
 top_space := $() $()
@@ -271,9 +283,9 @@ TOP_COVERAGE := $(TOP_VERILATOR_RESULTS:%.result=%.dat)
 test-top-verilator: $(TOP_VERILATOR_RESULTS)
 	@$(call top_summary,$^,test-top-verilator)
 
-# $(call top_verilator_build,DIR,PARAMS)
+# $(call top_verilator_build,DIR,PARAMS,OPTIMIZATION)
 top_verilator_build = $(TOP_VERILATOR) --cc --exe --build -j 2 -F $(ROOT)/dv/verilator/verilator.f \
-  -MAKEFLAGS "$(TOP_VERILATOR_OPT) $(UNIT_OBJCACHE)" $(foreach param,$(2),-G$(param)) --Mdir $(1)/obj \
+  -MAKEFLAGS "$(3) $(UNIT_OBJCACHE)" $(foreach param,$(2),-G$(param)) --Mdir $(1)/obj \
   --top-module tb_skr_sift -o $(1)/Vtb_skr_sift $(foreach list,$(TOP_LISTS),-F $(list)) \
   -F $(ROOT)/dv/coverage/coverage.f $(ROOT)/dv/verilator/main.cpp $(MODEL_ARCHIVE) \
   > $(1)/build.log 2>&1 || (tail -30 $(1)/build.log; exit 1)
@@ -290,7 +302,7 @@ TOP_VERILATOR_DEPS := $(MODEL_ARCHIVE) $(ROOT)/dv/verilator/main.cpp $(ROOT)/dv/
 
 $(TOP_VERILATOR_BIN): $(TOP_VERILATOR_DEPS) top-force
 	@mkdir -p $(@D)
-	$(call top_verilator_build,$(TOP_VERILATOR_DIR),)
+	$(call top_verilator_build,$(TOP_VERILATOR_DIR),,$(TOP_VERILATOR_OPT))
 
 $(TOP_VERILATOR_DIR)/%.result: $(TOP_VERILATOR_BIN) top-force
 	@$(call top_verilator_run,$(TOP_VERILATOR_DIR),$*,$(TOP_SEED),$(TOP_VERILATOR_DIR)/$*)
@@ -298,7 +310,7 @@ $(TOP_VERILATOR_DIR)/%.result: $(TOP_VERILATOR_BIN) top-force
 define top_param_rules
 $(1)/Vtb_skr_sift: $(TOP_VERILATOR_DEPS) top-force
 	@mkdir -p $(1)
-	$$(call top_verilator_build,$(1),$(2))
+	$$(call top_verilator_build,$(1),$(2),$(TOP_PARAM_VERILATOR_OPT))
 
 $(1)/%.result: $(1)/Vtb_skr_sift top-force
 	@$$(call top_verilator_run,$(1),$$*,$(TOP_SEED),$(1)/$$*)
@@ -307,6 +319,10 @@ top_param_seen :=
 $(foreach test,$(TOP_PARAM_TESTS),$(if $(filter $(call top_param_dir,$(test)),$(top_param_seen)),,\
   $(eval top_param_seen += $(call top_param_dir,$(test)))\
   $(eval $(call top_param_rules,$(call top_param_dir,$(test)),$(TOP_PARAMS.$(test))))))
+
+# Every build of the top, which make test starts first because each takes
+# far longer than any single run.
+TOP_VERILATOR_BUILDS := $(TOP_VERILATOR_BIN) $(top_param_seen:%=%/Vtb_skr_sift)
 
 top-force:
 
@@ -336,19 +352,12 @@ regress_summary = passed=0; failed=0; \
   done; \
   echo "$(2): $$passed passed, $$failed failed"; test $$failed -eq 0 && test $$passed -gt 0
 
-.PHONY: regress test-top-seed2 test-top-verilator-seed2
+.PHONY: regress
 
 regress: $(foreach seed,$(call regress_seed_list,$(SEEDS)),\
   $(call regress_sim_results,$(seed),$(REGRESS_TESTS)) \
   $(call regress_verilator_results,$(seed),$(REGRESS_TESTS)))
 	@$(call regress_summary,$^,regress on seeds $(SEED_FIRST) to $(SEEDS))
-
-# The second seed of the checks.
-test-top-seed2: $(call regress_sim_results,2,$(TOP_TESTS))
-	@$(call top_summary,$^,test-top seed 2)
-
-test-top-verilator-seed2: $(call regress_verilator_results,2,$(TOP_TESTS))
-	@$(call top_summary,$^,test-top-verilator seed 2)
 
 $(REGRESS_DIR)/sim/%.result: $(MODEL_LIB) top-force
 	@mkdir -p $(@D)

@@ -73,13 +73,27 @@ SKR_HOLD_MARGIN_skr_merge := 15
 # measured on them took about 11 ps off what the repair had left.
 SKR_HOLD_MARGIN_skr_window := 20
 
+# At 10 ps the filter bank missed hold at BC by 11.4 ps after routing, from
+# i_pix[20] into u_vert.in_pix_r[20], where global routing had left 10 ps.
+# Its pixel and kernel inputs lost up to 21 ps to the extracted wires.
+SKR_HOLD_MARGIN_skr_filter_bank := 30
+
 # The register file's counter increment inputs missed hold at BC by 1.6 ps
 # once the insertion was measured on the extracted wires, 12.7 ps earlier
 # than at clock tree synthesis, where the repair had aimed at 10 ps.
 SKR_HOLD_MARGIN_skr_regs := 25
 
+# The write arbiter pads about half as many buffers as it has cells for
+# hold, mostly in register slices whose flops feed themselves through a
+# mux. The repairs at clock tree synthesis and at global routing both
+# stopped at their cap of 20% of the cells, and one slice flop then missed
+# hold at BC by 0.2 ps after routing. The repair after clock tree synthesis
+# may therefore add up to 60%.
+SKR_HOLD_BUFFER_PERCENT_skr_axi_wr_arb := 60
+
 export SETUP_SLACK_MARGIN ?= 0
 export HOLD_SLACK_MARGIN ?= $(or $(SKR_HOLD_MARGIN_$(DESIGN_NAME)),10)
+export SKR_HOLD_BUFFER_PERCENT ?= $(SKR_HOLD_BUFFER_PERCENT_$(DESIGN_NAME))
 export TNS_END_PERCENT ?= 100
 
 # HOOKS

@@ -13,7 +13,7 @@ dict for {port bounds} [skr_direction [skr_port_delays unit_clk 0] output] {
   dict set bounds min [expr {[dict get $bounds min] - $tree_spread}]
   dict set unit_outputs $port $bounds
 }
-skr_time_unit_ports $unit_inputs $unit_outputs $::env(REPORTS_DIR)/6_port_latency.rpt
+skr_time_unit_ports $unit_inputs clk $unit_outputs $::env(REPORTS_DIR)/6_port_latency.rpt
 write_sdc $::env(RESULTS_DIR)/6_figures.sdc
 
 set figures_file [open $::env(REPORTS_DIR)/6_figures.rpt w]
@@ -32,6 +32,15 @@ foreach inst [$block getInsts] {
 }
 puts $figures_file "cells $cells"
 puts $figures_file "macros $macros"
+
+# HOLD BUFFERS
+# The hold repair names its buffers hold<N>, and those left in the routed
+# design are counted.
+set hold_buffers 0
+foreach inst [$block getInsts] {
+  if {[regexp {^hold[0-9]+$} [$inst getName]]} { incr hold_buffers }
+}
+puts $figures_file "hold_buffers $hold_buffers"
 
 # Signal nets with more than one pin and no wire were left unrouted.
 set unrouted 0
