@@ -63,9 +63,9 @@ every seed.
 
 - The checks run every top-level test on seed 1 in Verilator
   (``test-top-verilator``) and all but the longest in the simulator
-  (``test-top``). The tests of ``TOP_VERILATOR_ONLY`` run in Verilator
-  alone there, and the README names each with the test that stays in both.
-  Coverage is read from these runs.
+  (``test-top``). The tests of ``TOP_VERILATOR_ONLY``, those whose
+  simulator run took 58 s or more, run in Verilator alone there, and the
+  README lists each with its time. Coverage is read from these runs.
 - ``make regress SEEDS=N`` runs the whole list on seeds 1 to N in both
   simulators (``REGRESS_TESTS`` narrows the list). Each run leaves
   ``build/top/regress/sim/TEST.SEED.result`` or

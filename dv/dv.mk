@@ -200,11 +200,15 @@ top_summary = passed=$$(cat $(1) | grep -c '^PASS'); failed=$$(cat $(1) | grep -
 
 # SIMULATOR
 # The longest tests run in Verilator alone in make test, to keep the checks
-# within CI's time, and in both simulators in make regress. The README gives
-# the reason for each.
-TOP_VERILATOR_ONLY ?= ring_shrink_wait stop_abort_dense frame_dense1024_budget4 \
-  frame_merge_cloud10_1024x256_octaves2 frame_widths frame_merge_cloud_1024x256 \
-  frame_dense_1024x88_s512 budget_off_dense_1024x88 frame_pyramid_384x216_s64
+# within CI's time, and in both simulators in make regress. The README lists
+# them with their times.
+TOP_VERILATOR_ONLY ?= ring_shrink ring_shrink_wait stop_abort_dense merge_stop_ring_write \
+  stage_full_s128 merge_stop_stage_write merge_stop_abort_merge stage_full_s512 \
+  merge_stop_stage_read_decerr merge_stop_ring_write_decerr frame_dense1024_budget4 \
+  frame_merge_cloud10_1024x256_octaves2 merge_stop_ring_full_abort merge_stop_abort_staging \
+  merge_stop_stage_read merge_stop_abort_merge_pass1 frame_widths ring_full_merge \
+  merge_stop_stage_write_decerr frame_merge_cloud_1024x256 frame_dense_1024x88_s512 \
+  frame_dense_1024x88_s128
 TOP_SIM_TESTS := $(filter-out $(TOP_VERILATOR_ONLY),$(TOP_TESTS))
 
 test-top: $(TOP_SIM_TESTS:%=$(TOP_BUILD)/sim/%.result)
