@@ -270,8 +270,8 @@ perf-merge: $(TOP_BUILD)/sim/perf_merge.result
 # the speed of -O1, and -O2 builds far longer than -O1 to gain a seventh, so
 # the units' -O1 serves here too.
 # The other builds run five tests between them, so their model is compiled
-# without optimization. At -O1 one took 12 CPU-minutes to compile, at -O0 4,
-# which outweighs the slower runs.
+# without optimization. At -O1 each took about 11 CPU-minutes to compile and
+# at -O0 about 4.
 TOP_VERILATOR_DIR := $(TOP_BUILD)/verilator
 TOP_VERILATOR_BIN := $(TOP_VERILATOR_DIR)/Vtb_skr_sift
 TOP_VERILATOR_OPT ?= $(UNIT_VERILATOR_OPT)
