@@ -82,7 +82,9 @@ runs. A pass moves through them in order:
 - Load p is issued at the start of the job for p = 0, and otherwise once run
   p - 1 has broadcast its last beat.
 - Sweep p (its map reads) is issued at the start of the job for p = 0, and
-  otherwise once every AR of sweep p - 1 has been issued.
+  otherwise once every AR of sweep p - 1 has been issued and load p - 1 is
+  done. Every read of an earlier pass then precedes the sweep's first AR, so
+  a read error in sweep p never discards a beat that an earlier pass needs.
 - Run p starts once load p is done and the array has copied every slot row
   of pass p - 1 into its drain chain.
 - Pass p is written once results out has counted an OKAY response for the
