@@ -9,10 +9,15 @@ LINT_BUILDS := desc1_budget1 desc0_budget1 desc1_budget0
 lint_params = $(patsubst desc%,DESC_EN=%,$(word 1,$(subst _, ,$(1)))) \
               $(patsubst budget%,BUDGET_EN=%,$(word 2,$(subst _, ,$(1))))
 
+# A matcher build name carries NUM_PE and NUM_SLOTS, so pe8_slots2 is the small build.
+LINT_MATCH_BUILDS := pe64_slots8 pe8_slots2
+lint_match_params = $(patsubst pe%,NUM_PE=%,$(word 1,$(subst _, ,$(1)))) \
+                    $(patsubst slots%,NUM_SLOTS=%,$(word 2,$(subst _, ,$(1))))
+
 # Units are linted by their own tops while the top is not yet complete. One
 # module per file lets a file name give the module, and a unit top is a module
 # that no other file of the unit names. Every module of common is its own top.
-LINT_UNITS := common fetch filter detect seq refine arith orient desc window select kppath merge
+LINT_UNITS := common fetch filter detect seq refine arith orient desc window select kppath merge match
 # Units that import another unit's packages or modules list it here.
 LINT_DEPS.arith := refine
 LINT_DEPS.orient := refine arith
@@ -41,12 +46,16 @@ lint_run = mkdir -p $(LINT_DIR); status=0; \
   if [ $$status -ne 0 ]; then echo "lint $(1): FAILED"; else echo "lint $(1): clean"; fi; \
   exit $$status
 
-.PHONY: lint lint-units $(addprefix lint-,$(LINT_BUILDS)) $(addprefix lint-unit-,$(LINT_UNITS))
+.PHONY: lint lint-units $(addprefix lint-,$(LINT_BUILDS)) $(addprefix lint-match-,$(LINT_MATCH_BUILDS)) \
+        $(addprefix lint-unit-,$(LINT_UNITS))
 
-lint: $(addprefix lint-,$(LINT_BUILDS))
+lint: $(addprefix lint-,$(LINT_BUILDS)) $(addprefix lint-match-,$(LINT_MATCH_BUILDS))
 
 $(addprefix lint-,$(LINT_BUILDS)): lint-%:
 	@$(call lint_run,$*,skr_sift,$(call lint_params,$*),-F $(LINT_RTL)/skr_sift.f -F $(LINT_RTL)/macros/macros.f)
+
+$(addprefix lint-match-,$(LINT_MATCH_BUILDS)): lint-match-%:
+	@$(call lint_run,match_$*,skr_match,$(call lint_match_params,$*),-F $(LINT_RTL)/skr_match.f -F $(LINT_RTL)/macros/macros.f)
 
 lint-units: $(addprefix lint-unit-,$(LINT_UNITS))
 

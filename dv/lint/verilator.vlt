@@ -12,3 +12,7 @@ lint_off -rule UNUSEDPARAM -file "*/rtl/refine/skr_refine_pkg.sv"
 
 // A unit without a RAM wrapper reads the RAM package and uses none of its constants.
 lint_off -rule UNUSEDPARAM -file "*/rtl/common/skr_ram_pkg.sv"
+
+// The matcher's package serves every unit of the matcher, so a unit linted
+// alone leaves most of its constants unused.
+lint_off -rule UNUSEDPARAM -file "*/rtl/match/skr_match_pkg.sv"
