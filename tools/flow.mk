@@ -32,6 +32,13 @@ SHIPPED_BUILDS := desc1_budget1 desc0_budget1 desc1_budget0
 build_params = $(patsubst desc%,DESC_EN=%,$(word 1,$(subst _, ,$(1)))) \
                $(patsubst budget%,BUDGET_EN=%,$(word 2,$(subst _, ,$(1))))
 
+# MATCHER BUILDS
+# A matcher build name carries NUM_PE and NUM_SLOTS, so pe8_slots2 is the small build.
+MATCH_BUILDS := pe64_slots8 pe8_slots2
+match_build_params = $(patsubst pe%,NUM_PE=%,$(word 1,$(subst _, ,$(1)))) \
+                     $(patsubst slots%,NUM_SLOTS=%,$(word 2,$(subst _, ,$(1))))
+SYN_MATCH_SDC := $(ROOT)/syn/skr_match.sdc
+
 # UNITS
 ELAB_UNITS := fetch filter detect seq
 SYN_UNITS := filter detect
@@ -41,6 +48,7 @@ SYN_COMMON_LISTS := $(ROOT)/rtl/common/common.f
 SYN_PKG := $(ROOT)/rtl/pkg/skr_pkg.sv
 
 .PHONY: elab elab-units synth synth-crossing synth-unit $(addprefix elab-,$(SHIPPED_BUILDS)) $(addprefix synth-,$(SYN_UNITS)) \
+        $(addprefix elab-match-,$(MATCH_BUILDS)) synth-match \
         synth-top equiv-unit $(addprefix equiv-,$(SYN_UNITS)) $(addprefix elab-unit-,$(ELAB_UNITS))
 
 # ELABORATION CHECK
@@ -49,7 +57,7 @@ SYN_PKG := $(ROOT)/rtl/pkg/skr_pkg.sv
 ELAB_MACRO_ARGS := $(foreach model,$(SYN_MACRO_MODELS),--ours $(model)) \
                    $(foreach macro,$(SYN_MACROS),--blackbox $(macro))
 
-elab: $(addprefix elab-,$(SHIPPED_BUILDS))
+elab: $(addprefix elab-,$(SHIPPED_BUILDS)) $(addprefix elab-match-,$(MATCH_BUILDS))
 
 $(addprefix elab-,$(SHIPPED_BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
@@ -59,6 +67,15 @@ $(addprefix elab-,$(SHIPPED_BUILDS)): elab-%:
 	  status=$$?; grep -v -e '^generated-by' -e 'BASE-00' $(BUILD)/elab/$*.log; \
 	  if [ $$status -ne 0 ]; then echo "elab $*: FAILED (exit $$status)"; exit 1; fi; \
 	  echo "elab $*: clean"
+
+$(addprefix elab-match-,$(MATCH_BUILDS)): elab-match-%:
+	@mkdir -p $(BUILD)/elab
+	@$(GATESYN) lint --top skr_match --rules chip --no-latches --portable \
+	  $(foreach param,$(call match_build_params,$*),-G $(param)) $(ELAB_MACRO_ARGS) \
+	  -F $(ROOT)/rtl/skr_match.f > $(BUILD)/elab/match_$*.log 2>&1; \
+	  status=$$?; grep -v -e '^generated-by' -e 'BASE-00' $(BUILD)/elab/match_$*.log; \
+	  if [ $$status -ne 0 ]; then echo "elab match_$*: FAILED (exit $$status)"; exit 1; fi; \
+	  echo "elab match_$*: clean"
 
 # Units are checked by their own tops until the top is complete. A unit top is
 # a module that no other file of the unit names.
@@ -82,8 +99,8 @@ $(addprefix elab-unit-,$(ELAB_UNITS)): elab-unit-%:
 	done; exit $$status
 
 # SYNTHESIS
-# $(call syn_run,TOP,OUT,LISTS,SOURCES,PARAMS)
-syn_run = $(GATESYN) $(ROOT)/tools/synth.tcl top=$(1) out=$(2) sdc=$(SYN_SDC) \
+# $(call syn_run,TOP,OUT,LISTS,SOURCES,PARAMS[,SDC]), the engine's constraints unless SDC is given
+syn_run = $(GATESYN) $(ROOT)/tools/synth.tcl top=$(1) out=$(2) sdc=$(or $(6),$(SYN_SDC)) \
   "lists=$(3)" "sources=$(4)" "libs=$(SYN_SLOW_LIBS)" "macro_libs=$(SYN_MACRO_LIBS)" \
   "dont_use=$(SYN_DONT_USE)" "params=$(5)" threads=$(SYN_THREADS) > $(2).log 2>&1
 
@@ -136,6 +153,16 @@ syn_summary = status=0; \
   cat $(2); \
   if [ $$status -ne 0 ]; then echo "synthesis check FAILED: a run is missing or misses the clock"; fi; \
   exit $$status
+
+# The whole matcher in its shipped build, under its own constraints.
+synth-match:
+	@mkdir -p $(SYN_DIR)
+	@echo "synthesis of skr_match"
+	@rm -rf $(SYN_DIR)/match
+	@$(call syn_run,skr_match,$(SYN_DIR)/match,$(ROOT)/rtl/skr_match.f,,$(call match_build_params,pe64_slots8),$(SYN_MATCH_SDC)) \
+	  || { tail -n 30 $(SYN_DIR)/match.log; echo "synthesis of skr_match FAILED"; exit 1; }
+	@$(call syn_note,$(SYN_DIR)/match)
+	@$(call syn_summary,match,$(SYN_DIR)/match.txt)
 
 synth-unit: $(addprefix synth-,$(SYN_UNITS))
 	@$(call syn_summary,$(SYN_UNITS),$(SYN_DIR)/units.txt)
