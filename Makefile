@@ -36,6 +36,7 @@ include dv/unit/seq/seq.mk
 include dv/unit/window/window.mk
 include dv/unit/select/select.mk
 include dv/unit/merge/merge.mk
+include dv/unit/match/match_unit.mk
 include dv/dv.mk
 include dv/gate/gate.mk
 include dv/coverage/coverage.mk
@@ -45,7 +46,7 @@ include dv/mutants/mutants.mk
 # TESTS
 # Each unit target runs its testbench in the simulator (UNIT-sim) and in Verilator (UNIT-verilator).
 UNIT_TEST_TARGETS := test-fetch test-filter test-detect test-arith test-recip test-refine test-orient \
-  test-desc test-seq test-window test-select test-merge
+  test-desc test-seq test-window test-select test-merge test-match-map test-match-out
 TEST_TARGETS := $(UNIT_TEST_TARGETS) test-top test-top-verilator
 
 test: $(TEST_TARGETS)
