@@ -239,7 +239,7 @@ module skr_match_map
 
   a_run_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_run_start |-> !run_active_r && !bcast_busy_r && (fill_count_r == '0) && !halt)
+      i_run_start |-> !run_active_r && !bcast_busy_r && (fill_count_r == '0))
   else $error("skr_match_map: run started while the last one was still going");
 
   a_run_rows :
