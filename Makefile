@@ -46,8 +46,13 @@ include dv/mutants/mutants.mk
 # TESTS
 # Each unit target runs its testbench in the simulator (UNIT-sim) and in Verilator (UNIT-verilator).
 UNIT_TEST_TARGETS := test-fetch test-filter test-detect test-arith test-recip test-refine test-orient \
-  test-desc test-seq test-window test-select test-merge test-match-map test-match-out
+  test-desc test-seq test-window test-select test-merge
 TEST_TARGETS := $(UNIT_TEST_TARGETS) test-top test-top-verilator
+
+# The matcher's unit benches.
+MATCH_UNIT_TESTS := test-match-map test-match-out
+UNIT_TEST_TARGETS += $(MATCH_UNIT_TESTS)
+TEST_TARGETS += $(MATCH_UNIT_TESTS)
 
 test: $(TEST_TARGETS)
 
