@@ -11,10 +11,12 @@ module skr_match_check
     output job_t      o_job     // the copy that was checked
 );
 
-  localparam int unsigned LATENCY = 4;
+  localparam int unsigned LATENCY = 5;
   localparam int unsigned ALIGN_BITS = 4;  // 16-byte alignment
   localparam int unsigned END_W = AXI_ADDR_W + 1;
   localparam int unsigned PRODUCT_W = QUERY_COUNT_W + STRIDE_W;
+  localparam int unsigned STRIDE_HALF_W = STRIDE_W / 2;
+  localparam int unsigned PARTIAL_W = QUERY_COUNT_W + STRIDE_HALF_W;
   localparam int unsigned MAP_SHIFT = $clog2(DESC_BYTES);
   localparam int unsigned RESULT_SHIFT = $clog2(RESULT_BYTES);
   localparam logic [END_W-1:0] ADDR_LIMIT = END_W'(1) << AXI_ADDR_W;
@@ -50,76 +52,96 @@ module skr_match_check
 
   assign o_job = job_r;
 
-  // STAGE 1: SPAN PRODUCT, MAP AND RESULT ENDS, FIELD CHECKS
-  logic [PRODUCT_W-1:0] span_product_r;
+  // STAGE 1: SPAN PARTIAL PRODUCTS, MAP AND RESULT ENDS, FIELD CHECKS
+  // The 16 x 16 span multiply is split by stride byte over two stages.
+  logic [PARTIAL_W-1:0] partial_low_r;
+  logic [PARTIAL_W-1:0] partial_high_r;
   end_t query_base_end_r;  // query base plus one descriptor
   end_t map_end_r;
   end_t result_end_r;
-  logic query_count_bad_r;
-  logic map_count_bad_r;
-  logic query_align_bad_r;
-  logic stride_bad_r;
-  logic map_align_bad_r;
-  logic result_align_bad_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      span_product_r     <= '0;
-      query_base_end_r   <= '0;
-      map_end_r          <= '0;
-      result_end_r       <= '0;
-      query_count_bad_r  <= 1'b0;
-      map_count_bad_r    <= 1'b0;
-      query_align_bad_r  <= 1'b0;
-      stride_bad_r       <= 1'b0;
-      map_align_bad_r    <= 1'b0;
-      result_align_bad_r <= 1'b0;
-    end else begin
-      span_product_r <= PRODUCT_W'(query_last_r) * PRODUCT_W'(job_r.query_stride);
-      query_base_end_r <= END_W'(job_r.query_base) + END_W'(DESC_BYTES);
-      map_end_r <= END_W'(job_r.map_base) + (END_W'(job_r.map_count) << MAP_SHIFT);
-      result_end_r <= END_W'(job_r.result_base) + (END_W'(job_r.query_count) << RESULT_SHIFT);
-      query_count_bad_r <= (job_r.query_count == '0);
-      map_count_bad_r <= (job_r.map_count < MAP_COUNT_W'(MIN_MAP_COUNT));
-      query_align_bad_r <= (job_r.query_base[ALIGN_BITS-1:0] != '0);
-      stride_bad_r <= (job_r.query_stride[ALIGN_BITS-1:0] != '0) ||
-          (job_r.query_stride < STRIDE_W'(MIN_STRIDE));
-      map_align_bad_r <= (job_r.map_base[ALIGN_BITS-1:0] != '0);
-      result_align_bad_r <= (job_r.result_base[ALIGN_BITS-1:0] != '0);
-    end
-  end
-
-  // STAGE 2: QUERY SPAN END, MAP AND RESULT RANGES
-  end_t query_end_r;
-  logic map_range_bad_r;
-  logic result_range_bad_r;
-  logic result_map_bad_r;
   logic [CFG_RESULT_ALIGN:CFG_QUERY_COUNT] field_bad_r;  // codes 1 to 6
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      query_end_r        <= '0;
-      map_range_bad_r    <= 1'b0;
-      result_range_bad_r <= 1'b0;
-      result_map_bad_r   <= 1'b0;
-      field_bad_r        <= '0;
+      partial_low_r    <= '0;
+      partial_high_r   <= '0;
+      query_base_end_r <= '0;
+      map_end_r        <= '0;
+      result_end_r     <= '0;
+      field_bad_r      <= '0;
     end else begin
-      query_end_r <= query_base_end_r + END_W'(span_product_r);
-      map_range_bad_r <= (map_end_r > ADDR_LIMIT);
-      result_range_bad_r <= (result_end_r > ADDR_LIMIT);
-      result_map_bad_r <= overlaps(job_r.result_base, result_end_r, job_r.map_base, map_end_r);
-      field_bad_r <= {
-        result_align_bad_r,
-        map_align_bad_r,
-        stride_bad_r,
-        query_align_bad_r,
-        map_count_bad_r,
-        query_count_bad_r
-      };
+      partial_low_r <= PARTIAL_W'(query_last_r) * PARTIAL_W'(job_r.query_stride[STRIDE_HALF_W-1:0]);
+      partial_high_r <= PARTIAL_W'(query_last_r) *
+          PARTIAL_W'(job_r.query_stride[STRIDE_W-1:STRIDE_HALF_W]);
+      query_base_end_r <= END_W'(job_r.query_base) + END_W'(DESC_BYTES);
+      map_end_r <= END_W'(job_r.map_base) + (END_W'(job_r.map_count) << MAP_SHIFT);
+      result_end_r <= END_W'(job_r.result_base) + (END_W'(job_r.query_count) << RESULT_SHIFT);
+      field_bad_r[CFG_QUERY_COUNT] <= (job_r.query_count == '0);
+      field_bad_r[CFG_MAP_COUNT] <= (job_r.map_count < MAP_COUNT_W'(MIN_MAP_COUNT));
+      field_bad_r[CFG_QUERY_ALIGN] <= (job_r.query_base[ALIGN_BITS-1:0] != '0);
+      field_bad_r[CFG_STRIDE] <= (job_r.query_stride[ALIGN_BITS-1:0] != '0) ||
+          (job_r.query_stride < STRIDE_W'(MIN_STRIDE));
+      field_bad_r[CFG_MAP_ALIGN] <= (job_r.map_base[ALIGN_BITS-1:0] != '0);
+      field_bad_r[CFG_RESULT_ALIGN] <= (job_r.result_base[ALIGN_BITS-1:0] != '0);
     end
   end
 
-  // STAGE 3: QUERY RANGE AND OVERLAP, FIRST FAILING CODE
+  // STAGE 2: SPAN PRODUCT, MAP AND RESULT RANGES
+  logic [PRODUCT_W-1:0] span_product_r;
+  end_t query_base_end_2_r;
+  end_t result_end_2_r;
+  logic map_range_bad_r;
+  logic result_range_bad_r;
+  logic result_map_bad_r;
+  logic [CFG_RESULT_ALIGN:CFG_QUERY_COUNT] field_bad_2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      span_product_r     <= '0;
+      query_base_end_2_r <= '0;
+      result_end_2_r     <= '0;
+      map_range_bad_r    <= 1'b0;
+      result_range_bad_r <= 1'b0;
+      result_map_bad_r   <= 1'b0;
+      field_bad_2_r      <= '0;
+    end else begin
+      span_product_r <= PRODUCT_W'(partial_low_r) + (PRODUCT_W'(partial_high_r) << STRIDE_HALF_W);
+      query_base_end_2_r <= query_base_end_r;
+      result_end_2_r <= result_end_r;
+      map_range_bad_r <= (map_end_r > ADDR_LIMIT);
+      result_range_bad_r <= (result_end_r > ADDR_LIMIT);
+      result_map_bad_r <= overlaps(job_r.result_base, result_end_r, job_r.map_base, map_end_r);
+      field_bad_2_r <= field_bad_r;
+    end
+  end
+
+  // STAGE 3: QUERY SPAN END
+  end_t query_end_r;
+  end_t result_end_3_r;
+  logic map_range_bad_3_r;
+  logic result_range_bad_3_r;
+  logic result_map_bad_3_r;
+  logic [CFG_RESULT_ALIGN:CFG_QUERY_COUNT] field_bad_3_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      query_end_r          <= '0;
+      result_end_3_r       <= '0;
+      map_range_bad_3_r    <= 1'b0;
+      result_range_bad_3_r <= 1'b0;
+      result_map_bad_3_r   <= 1'b0;
+      field_bad_3_r        <= '0;
+    end else begin
+      query_end_r          <= query_base_end_2_r + END_W'(span_product_r);
+      result_end_3_r       <= result_end_2_r;
+      map_range_bad_3_r    <= map_range_bad_r;
+      result_range_bad_3_r <= result_range_bad_r;
+      result_map_bad_3_r   <= result_map_bad_r;
+      field_bad_3_r        <= field_bad_2_r;
+    end
+  end
+
+  // STAGE 4: QUERY RANGE AND OVERLAP, FIRST FAILING CODE
   logic query_range_bad;
   logic result_queries_bad;
   cfg_code_e code_nxt;
@@ -127,21 +149,21 @@ module skr_match_check
 
   assign query_range_bad = (query_end_r > ADDR_LIMIT);
   assign result_queries_bad = overlaps(
-      job_r.result_base, result_end_r, job_r.query_base, query_end_r
+      job_r.result_base, result_end_3_r, job_r.query_base, query_end_r
   );
 
   always_comb begin
-    if (field_bad_r[CFG_QUERY_COUNT]) code_nxt = CFG_QUERY_COUNT;
-    else if (field_bad_r[CFG_MAP_COUNT]) code_nxt = CFG_MAP_COUNT;
-    else if (field_bad_r[CFG_QUERY_ALIGN]) code_nxt = CFG_QUERY_ALIGN;
-    else if (field_bad_r[CFG_STRIDE]) code_nxt = CFG_STRIDE;
-    else if (field_bad_r[CFG_MAP_ALIGN]) code_nxt = CFG_MAP_ALIGN;
-    else if (field_bad_r[CFG_RESULT_ALIGN]) code_nxt = CFG_RESULT_ALIGN;
+    if (field_bad_3_r[CFG_QUERY_COUNT]) code_nxt = CFG_QUERY_COUNT;
+    else if (field_bad_3_r[CFG_MAP_COUNT]) code_nxt = CFG_MAP_COUNT;
+    else if (field_bad_3_r[CFG_QUERY_ALIGN]) code_nxt = CFG_QUERY_ALIGN;
+    else if (field_bad_3_r[CFG_STRIDE]) code_nxt = CFG_STRIDE;
+    else if (field_bad_3_r[CFG_MAP_ALIGN]) code_nxt = CFG_MAP_ALIGN;
+    else if (field_bad_3_r[CFG_RESULT_ALIGN]) code_nxt = CFG_RESULT_ALIGN;
     else if (query_range_bad) code_nxt = CFG_QUERY_RANGE;
-    else if (map_range_bad_r) code_nxt = CFG_MAP_RANGE;
-    else if (result_range_bad_r) code_nxt = CFG_RESULT_RANGE;
+    else if (map_range_bad_3_r) code_nxt = CFG_MAP_RANGE;
+    else if (result_range_bad_3_r) code_nxt = CFG_RESULT_RANGE;
     else if (result_queries_bad) code_nxt = CFG_RESULT_QUERIES;
-    else if (result_map_bad_r) code_nxt = CFG_RESULT_MAP;
+    else if (result_map_bad_3_r) code_nxt = CFG_RESULT_MAP;
     else code_nxt = CFG_OK;
   end
 
