@@ -11,17 +11,33 @@ module skr_match_check
     output job_t      o_job     // the copy that was checked
 );
 
-  localparam int unsigned LATENCY = 5;
+  localparam int unsigned LATENCY = 6;  // the start clock to the code
   localparam int unsigned ALIGN_BITS = 4;  // 16-byte alignment
   localparam int unsigned END_W = AXI_ADDR_W + 1;
   localparam int unsigned PRODUCT_W = QUERY_COUNT_W + STRIDE_W;
-  localparam int unsigned STRIDE_HALF_W = STRIDE_W / 2;
-  localparam int unsigned PARTIAL_W = QUERY_COUNT_W + STRIDE_HALF_W;
+  localparam int unsigned SLICE_W = 4;
+  localparam int unsigned SLICES = STRIDE_W / SLICE_W;
+  localparam int unsigned PARTIAL_W = QUERY_COUNT_W + SLICE_W;
+  localparam int unsigned PAIR_SUM_W = PARTIAL_W + SLICE_W;
   localparam int unsigned MAP_SHIFT = $clog2(DESC_BYTES);
   localparam int unsigned RESULT_SHIFT = $clog2(RESULT_BYTES);
   localparam logic [END_W-1:0] ADDR_LIMIT = END_W'(1) << AXI_ADDR_W;
 
+  localparam int unsigned SPAN_W = END_W + 1;  // signed, for the base less one stride
+
   typedef logic [END_W-1:0] end_t;
+  typedef logic [SPAN_W-1:0] span_t;
+
+  // A product by four stride bits as a tree of adds of shifted copies, which
+  // synthesis builds with fast adders where it builds a multiply as a ripple.
+  function automatic logic [PARTIAL_W-1:0] times_slice(input query_index_t value,
+                                                       input logic [SLICE_W-1:0] slice);
+    logic [SLICE_W-1:0][PARTIAL_W-1:0] row;
+    for (int bit_index = 0; bit_index < SLICE_W; bit_index++) begin
+      row[bit_index] = slice[bit_index] ? (PARTIAL_W'(value) << bit_index) : '0;
+    end
+    return (row[0] + row[1]) + (row[2] + row[3]);
+  endfunction
 
   // Ranges are [start, end) and never empty here, so they share a byte exactly
   // when each starts before the other ends.
@@ -30,18 +46,28 @@ module skr_match_check
     return (END_W'(start_a) < end_b) && (END_W'(start_b) < end_a);
   endfunction
 
-  // STAGE 0: SNAPSHOT
+  // Every stage below is a function of the snapshot alone, which holds still
+  // until the next start, so no stage needs a valid bit of its own. The span
+  // end is taken as (Q_BASE + 128 - Q_STRIDE) + Q x Q_STRIDE, so that the
+  // products start from the staged copy in the clock of the start.
+
+  // STAGE 0: SNAPSHOT AND SPAN PARTIAL PRODUCTS
+  // The span multiply is cut into products by four stride bits, summed in
+  // pairs and then whole.
   job_t job_r;
-  query_index_t query_last_r;
+  logic [SLICES-1:0][PARTIAL_W-1:0] partial_r;
   logic [LATENCY-1:0] valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      job_r        <= '0;
-      query_last_r <= '0;
+      job_r     <= '0;
+      partial_r <= '0;
     end else if (i_start) begin
-      job_r        <= i_job;
-      query_last_r <= i_job.query_count - 1'b1;
+      job_r <= i_job;
+      for (int slice = 0; slice < SLICES; slice++) begin
+        partial_r[slice] <=
+            times_slice(i_job.query_count, i_job.query_stride[slice*SLICE_W+:SLICE_W]);
+      end
     end
   end
 
@@ -52,28 +78,26 @@ module skr_match_check
 
   assign o_job = job_r;
 
-  // STAGE 1: SPAN PARTIAL PRODUCTS, MAP AND RESULT ENDS, FIELD CHECKS
-  // The 16 x 16 span multiply is split by stride byte over two stages.
-  logic [PARTIAL_W-1:0] partial_low_r;
-  logic [PARTIAL_W-1:0] partial_high_r;
-  end_t query_base_end_r;  // query base plus one descriptor
+  // STAGE 1: PAIR SUMS, SPAN BASE, MAP AND RESULT ENDS, FIELD CHECKS
+  logic [SLICES/2-1:0][PAIR_SUM_W-1:0] pair_sum_r;
+  span_t span_base_r;
   end_t map_end_r;
   end_t result_end_r;
   logic [CFG_RESULT_ALIGN:CFG_QUERY_COUNT] field_bad_r;  // codes 1 to 6
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      partial_low_r    <= '0;
-      partial_high_r   <= '0;
-      query_base_end_r <= '0;
-      map_end_r        <= '0;
-      result_end_r     <= '0;
-      field_bad_r      <= '0;
+      pair_sum_r   <= '0;
+      span_base_r  <= '0;
+      map_end_r    <= '0;
+      result_end_r <= '0;
+      field_bad_r  <= '0;
     end else begin
-      partial_low_r <= PARTIAL_W'(query_last_r) * PARTIAL_W'(job_r.query_stride[STRIDE_HALF_W-1:0]);
-      partial_high_r <= PARTIAL_W'(query_last_r) *
-          PARTIAL_W'(job_r.query_stride[STRIDE_W-1:STRIDE_HALF_W]);
-      query_base_end_r <= END_W'(job_r.query_base) + END_W'(DESC_BYTES);
+      for (int pair = 0; pair < SLICES / 2; pair++) begin
+        pair_sum_r[pair] <= PAIR_SUM_W'(partial_r[2*pair]) +
+            (PAIR_SUM_W'(partial_r[2*pair+1]) << SLICE_W);
+      end
+      span_base_r <= SPAN_W'(job_r.query_base) + SPAN_W'(DESC_BYTES) - SPAN_W'(job_r.query_stride);
       map_end_r <= END_W'(job_r.map_base) + (END_W'(job_r.map_count) << MAP_SHIFT);
       result_end_r <= END_W'(job_r.result_base) + (END_W'(job_r.query_count) << RESULT_SHIFT);
       field_bad_r[CFG_QUERY_COUNT] <= (job_r.query_count == '0);
@@ -88,60 +112,44 @@ module skr_match_check
 
   // STAGE 2: SPAN PRODUCT, MAP AND RESULT RANGES
   logic [PRODUCT_W-1:0] span_product_r;
-  end_t query_base_end_2_r;
-  end_t result_end_2_r;
   logic map_range_bad_r;
   logic result_range_bad_r;
   logic result_map_bad_r;
-  logic [CFG_RESULT_ALIGN:CFG_QUERY_COUNT] field_bad_2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       span_product_r     <= '0;
-      query_base_end_2_r <= '0;
-      result_end_2_r     <= '0;
       map_range_bad_r    <= 1'b0;
       result_range_bad_r <= 1'b0;
       result_map_bad_r   <= 1'b0;
-      field_bad_2_r      <= '0;
     end else begin
-      span_product_r <= PRODUCT_W'(partial_low_r) + (PRODUCT_W'(partial_high_r) << STRIDE_HALF_W);
-      query_base_end_2_r <= query_base_end_r;
-      result_end_2_r <= result_end_r;
+      span_product_r <= PRODUCT_W'(pair_sum_r[0]) + (PRODUCT_W'(pair_sum_r[1]) << (2 * SLICE_W));
       map_range_bad_r <= (map_end_r > ADDR_LIMIT);
       result_range_bad_r <= (result_end_r > ADDR_LIMIT);
       result_map_bad_r <= overlaps(job_r.result_base, result_end_r, job_r.map_base, map_end_r);
-      field_bad_2_r <= field_bad_r;
     end
   end
 
-  // STAGE 3: QUERY SPAN END
+  // STAGES 3 AND 4: QUERY SPAN END, LOW HALF AND THEN HIGH HALF
+  // With Q >= 1 the product covers the stride taken off the base, so the end
+  // is never negative. Q = 0 fails code 1 first.
+  logic [PRODUCT_W:0] span_low_r;
   end_t query_end_r;
-  end_t result_end_3_r;
-  logic map_range_bad_3_r;
-  logic result_range_bad_3_r;
-  logic result_map_bad_3_r;
-  logic [CFG_RESULT_ALIGN:CFG_QUERY_COUNT] field_bad_3_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      query_end_r          <= '0;
-      result_end_3_r       <= '0;
-      map_range_bad_3_r    <= 1'b0;
-      result_range_bad_3_r <= 1'b0;
-      result_map_bad_3_r   <= 1'b0;
-      field_bad_3_r        <= '0;
+      span_low_r  <= '0;
+      query_end_r <= '0;
     end else begin
-      query_end_r          <= query_base_end_2_r + END_W'(span_product_r);
-      result_end_3_r       <= result_end_2_r;
-      map_range_bad_3_r    <= map_range_bad_r;
-      result_range_bad_3_r <= result_range_bad_r;
-      result_map_bad_3_r   <= result_map_bad_r;
-      field_bad_3_r        <= field_bad_2_r;
+      span_low_r <= (PRODUCT_W + 1)'(span_base_r[PRODUCT_W-1:0]) + (PRODUCT_W + 1)'(span_product_r);
+      query_end_r <= END_W'({
+        span_base_r[SPAN_W-1:PRODUCT_W] + (SPAN_W - PRODUCT_W)'(span_low_r[PRODUCT_W]),
+        span_low_r[PRODUCT_W-1:0]
+      });
     end
   end
 
-  // STAGE 4: QUERY RANGE AND OVERLAP, FIRST FAILING CODE
+  // STAGE 5: QUERY RANGE AND OVERLAP, FIRST FAILING CODE
   logic query_range_bad;
   logic result_queries_bad;
   cfg_code_e code_nxt;
@@ -149,21 +157,21 @@ module skr_match_check
 
   assign query_range_bad = (query_end_r > ADDR_LIMIT);
   assign result_queries_bad = overlaps(
-      job_r.result_base, result_end_3_r, job_r.query_base, query_end_r
+      job_r.result_base, result_end_r, job_r.query_base, query_end_r
   );
 
   always_comb begin
-    if (field_bad_3_r[CFG_QUERY_COUNT]) code_nxt = CFG_QUERY_COUNT;
-    else if (field_bad_3_r[CFG_MAP_COUNT]) code_nxt = CFG_MAP_COUNT;
-    else if (field_bad_3_r[CFG_QUERY_ALIGN]) code_nxt = CFG_QUERY_ALIGN;
-    else if (field_bad_3_r[CFG_STRIDE]) code_nxt = CFG_STRIDE;
-    else if (field_bad_3_r[CFG_MAP_ALIGN]) code_nxt = CFG_MAP_ALIGN;
-    else if (field_bad_3_r[CFG_RESULT_ALIGN]) code_nxt = CFG_RESULT_ALIGN;
+    if (field_bad_r[CFG_QUERY_COUNT]) code_nxt = CFG_QUERY_COUNT;
+    else if (field_bad_r[CFG_MAP_COUNT]) code_nxt = CFG_MAP_COUNT;
+    else if (field_bad_r[CFG_QUERY_ALIGN]) code_nxt = CFG_QUERY_ALIGN;
+    else if (field_bad_r[CFG_STRIDE]) code_nxt = CFG_STRIDE;
+    else if (field_bad_r[CFG_MAP_ALIGN]) code_nxt = CFG_MAP_ALIGN;
+    else if (field_bad_r[CFG_RESULT_ALIGN]) code_nxt = CFG_RESULT_ALIGN;
     else if (query_range_bad) code_nxt = CFG_QUERY_RANGE;
-    else if (map_range_bad_3_r) code_nxt = CFG_MAP_RANGE;
-    else if (result_range_bad_3_r) code_nxt = CFG_RESULT_RANGE;
+    else if (map_range_bad_r) code_nxt = CFG_MAP_RANGE;
+    else if (result_range_bad_r) code_nxt = CFG_RESULT_RANGE;
     else if (result_queries_bad) code_nxt = CFG_RESULT_QUERIES;
-    else if (result_map_bad_3_r) code_nxt = CFG_RESULT_MAP;
+    else if (result_map_bad_r) code_nxt = CFG_RESULT_MAP;
     else code_nxt = CFG_OK;
   end
 
@@ -178,8 +186,10 @@ module skr_match_check
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
-    assert (LATENCY + 2 <= CHECK_CLOCKS_MAX)
+    assert (LATENCY + 1 <= CHECK_CLOCKS_MAX)
     else $error("skr_match_check: decision later than the specification's limit");
+    assert (SLICES == 4 && SLICE_W == 4)
+    else $error("skr_match_check: the product tree assumes four slices of four bits");
   end
 
   a_one_start_at_a_time :
@@ -189,6 +199,12 @@ module skr_match_check
   a_snapshot_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_start |=> $stable(job_r))
   else $error("skr_match_check: checked copy changed without a start");
+
+  a_span_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done && (job_r.query_count != '0) |-> query_end_r == END_W'(job_r.query_base) +
+      END_W'(DESC_BYTES) + END_W'(job_r.query_count - 1'b1) * END_W'(job_r.query_stride))
+  else $error("skr_match_check: wrong query span end");
 `endif
 
 endmodule

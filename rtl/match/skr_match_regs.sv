@@ -162,7 +162,6 @@ module skr_match_regs
   logic running_r;
   logic stop_pending_r;
   logic busy;
-  logic check_start_r;
   logic check_done;
   cfg_code_e check_code;
   job_t check_job;
@@ -189,13 +188,11 @@ module skr_match_regs
       checking_r     <= 1'b0;
       running_r      <= 1'b0;
       stop_pending_r <= 1'b0;
-      check_start_r  <= 1'b0;
       job_start_r    <= 1'b0;
       stop_r         <= 1'b0;
     end else begin
-      check_start_r <= start_take;
-      job_start_r   <= accept;
-      stop_r        <= stop_request && running_r;
+      job_start_r <= accept;
+      stop_r      <= stop_request && running_r;
       if (start_take) checking_r <= 1'b1;
       else if (check_done) checking_r <= 1'b0;
       if (accept) running_r <= 1'b1;
@@ -208,7 +205,7 @@ module skr_match_regs
   skr_match_check u_check (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_start(check_start_r),
+      .i_start(start_take),
       .i_job  (staged_r),
       .o_done (check_done),
       .o_code (check_code),
