@@ -99,10 +99,13 @@ module skr_match_map
   logic last_slot;
   logic entry_done;
 
-  // The FIFO pop is decided from flops alone, because it steers the RAM halves. A pop
-  // in the clock that a halt arrives is harmless, since nothing is broadcast after it.
-  assign pop = run_active_r && fill_more_r && !fifo_empty && (fill_count_r != FILL_FULL) &&
-      !halted_r;
+  // The pop steers the RAM halves of the FIFO, so its condition is decided a clock
+  // ahead and only the FIFO's own empty flag joins it. A pop in the clock that a halt
+  // arrives is harmless, since nothing is broadcast after it.
+  logic pop_allowed_r;
+  logic fill_more_nxt;
+
+  assign pop = pop_allowed_r && !fifo_empty;
   assign fill_full = pop ? (fill_count_r == FILL_FULL - 1'b1) : (fill_count_r == FILL_FULL);
 
   assign issue = bcast_busy_r && !halt;
@@ -115,35 +118,40 @@ module skr_match_map
     if (swap) fill_count_nxt = '0;
   end
 
+  always_comb begin
+    fill_more_nxt = fill_more_r;
+    if (swap && (fill_entry_r == last_entry_r)) fill_more_nxt = 1'b0;
+    if (i_run_start) fill_more_nxt = 1'b1;
+  end
+
   always_ff @(posedge i_clk) begin
     if (pop) entry_buf_r[fill_sel_r][BEAT_INDEX_W'(fill_count_r)] <= fifo_head;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      run_active_r <= 1'b0;
-      halted_r     <= 1'b0;
-      fill_sel_r   <= 1'b0;
-      fill_count_r <= '0;
-      fill_more_r  <= 1'b0;
-      fill_entry_r <= '0;
-      bcast_busy_r <= 1'b0;
-      slot_r       <= '0;
-      beat_r       <= '0;
+      run_active_r  <= 1'b0;
+      halted_r      <= 1'b0;
+      fill_sel_r    <= 1'b0;
+      fill_count_r  <= '0;
+      fill_more_r   <= 1'b0;
+      pop_allowed_r <= 1'b0;
+      fill_entry_r  <= '0;
+      bcast_busy_r  <= 1'b0;
+      slot_r        <= '0;
+      beat_r        <= '0;
     end else begin
       if (i_map_halt) halted_r <= 1'b1;
-      fill_count_r <= fill_count_nxt;
+      fill_count_r  <= fill_count_nxt;
+      fill_more_r   <= fill_more_nxt;
+      pop_allowed_r <= fill_more_nxt && (fill_count_nxt != FILL_FULL) && !halt;
 
       if (i_run_start) begin
         run_active_r <= 1'b1;
-        fill_more_r  <= 1'b1;
         fill_entry_r <= '0;
       end else begin
         if (bcast_last_r && entry_done) run_active_r <= 1'b0;
-        if (swap) begin
-          fill_entry_r <= fill_entry_r + 1'b1;
-          if (fill_entry_r == last_entry_r) fill_more_r <= 1'b0;
-        end
+        if (swap) fill_entry_r <= fill_entry_r + 1'b1;
       end
 
       if (swap) begin
