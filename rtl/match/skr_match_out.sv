@@ -74,6 +74,17 @@ module skr_match_out
   assign unused_settings = ^{i_job.query_base, i_job.query_stride, i_job.query_count,
                              i_job.map_base, i_job.map_count};
 
+  // JOB SETTINGS
+  // Local copies keep the settings port out of the multiply and the address add. The
+  // copy lags the port by a clock, and the first result of a job comes far later.
+  logic  [RATIO_W-1:0] ratio_r;
+  addr_t               result_base_r;
+
+  always_ff @(posedge i_clk) begin
+    ratio_r       <= i_job.ratio;
+    result_base_r <= i_job.result_base;
+  end
+
   // CAPTURE
   // The ready is decided a clock ahead from the room that is not yet promised, so
   // every result that the array sends while it is high has a place.
@@ -114,8 +125,8 @@ module skr_match_out
   assign o_drain_ready = drain_ready_r;
 
   // RATIO TEST
-  // R x d2 is taken as two partial products and summed in the next stage, so no
-  // stage holds more than a 16 x 16 multiply.
+  // R x d2 is taken as two partial products, of the low 16 and the high 7 bits of
+  // d2, and summed in the next stage, so no stage holds more than a 16 x 16 multiply.
   logic                                     s2_valid_r;
   drain_t                                   s2_drain_r;
   query_index_t                             s2_query_r;
@@ -144,9 +155,9 @@ module skr_match_out
   always_ff @(posedge i_clk) begin
     s2_drain_r <= s1_drain_r;
     s2_query_r <= s1_query_r;
-    s2_low_r <= (RATIO_W + LOW_W)'(i_job.ratio) *
+    s2_low_r <= (RATIO_W + LOW_W)'(ratio_r) *
         (RATIO_W + LOW_W)'(s1_drain_r.nn.second_dist[LOW_W-1:0]);
-    s2_high_r <= (RATIO_PRODUCT_W - LOW_W)'(i_job.ratio) *
+    s2_high_r <= (RATIO_PRODUCT_W - LOW_W)'(ratio_r) *
         (RATIO_PRODUCT_W - LOW_W)'(s1_drain_r.nn.second_dist[DIST_W-1:LOW_W]);
 
     s3_drain_r <= s2_drain_r;
@@ -174,7 +185,7 @@ module skr_match_out
   entry_t              buf_entry;
   burst_t              closed_burst;
 
-  assign page_beat = i_job.result_base[BEAT_LSB+:skr_pkg::PAGE_BEAT_W] +
+  assign page_beat = result_base_r[BEAT_LSB+:skr_pkg::PAGE_BEAT_W] +
       s4_entry_r.query[skr_pkg::PAGE_BEAT_W-1:0];
   assign limit = (open_beats_r == '0) ? skr_pkg::burst_beats(
       page_beat, skr_pkg::BEATS_LEFT_W'(AXI_MAX_BEATS)
@@ -289,7 +300,7 @@ module skr_match_out
 
   always_ff @(posedge i_clk) begin
     if (grant) begin
-      awaddr_r <= i_job.result_base + addr_t'({aw_query_r, BEAT_LSB'(0)});
+      awaddr_r <= result_base_r + addr_t'({aw_query_r, BEAT_LSB'(0)});
       awlen_r  <= skr_pkg::AXI_LEN_W'(burst_q_head.beats - 1'b1);
     end
   end
