@@ -318,6 +318,13 @@ module tb_skr_match_array_smoke;
     run_job(10);
     $display("job 4 done, %0d results checked", checked);
 
+    // short runs against a slow output, so a run ends while the chain still
+    // holds the last row of the pass before
+    ready_percent = 15;
+    make_job(3 * PASS_MAX - 1, 2, 256);
+    run_job(0);
+    $display("job 5 done, %0d results checked", checked);
+
     // one full pass drained at the full rate
     ready_percent = 100;
     make_job(PASS_MAX, 3, 256);
@@ -356,7 +363,7 @@ module tb_skr_match_array_smoke;
     ready_percent = 70;
     make_job(PASS_MAX + NUM_PE / 2 + 1, 17, 256);
     run_job(15);
-    $display("job 5 done, %0d results checked", checked);
+    $display("job 6 done, %0d results checked", checked);
 
     $display("tb_skr_match_array_smoke: %0d passed, %0d failed", matched, errors);
     if (errors != 0 || checked == 0) $error("tb_skr_match_array_smoke: FAILED");
