@@ -37,6 +37,7 @@ include dv/unit/window/window.mk
 include dv/unit/select/select.mk
 include dv/unit/merge/merge.mk
 include dv/unit/match/match_unit.mk
+include dv/unit/match/array_smoke.mk
 include dv/dv.mk
 include dv/gate/gate.mk
 include dv/coverage/coverage.mk
@@ -50,7 +51,7 @@ UNIT_TEST_TARGETS := test-fetch test-filter test-detect test-arith test-recip te
 TEST_TARGETS := $(UNIT_TEST_TARGETS) test-top test-top-verilator
 
 # The matcher's unit benches.
-MATCH_UNIT_TESTS := test-match-map test-match-out
+MATCH_UNIT_TESTS := test-match-rd test-match-qload test-match-map test-match-out test-match-array-smoke
 UNIT_TEST_TARGETS += $(MATCH_UNIT_TESTS)
 TEST_TARGETS += $(MATCH_UNIT_TESTS)
 
