@@ -14,19 +14,43 @@ module skr_match_check
   localparam int unsigned LATENCY = 6;  // the start clock to the code
   localparam int unsigned ALIGN_BITS = 4;  // 16-byte alignment
   localparam int unsigned END_W = AXI_ADDR_W + 1;
+  localparam int unsigned SPAN_W = END_W + 1;  // signed, for the base less one stride
+  localparam int unsigned LOW_W = 20;  // low half of a split add
+  localparam int unsigned HIGH_W = SPAN_W - LOW_W;
+  localparam int unsigned ADJUST_W = STRIDE_W + 1;
   localparam int unsigned PRODUCT_W = QUERY_COUNT_W + STRIDE_W;
   localparam int unsigned SLICE_W = 4;
   localparam int unsigned SLICES = STRIDE_W / SLICE_W;
   localparam int unsigned PARTIAL_W = QUERY_COUNT_W + SLICE_W;
   localparam int unsigned PAIR_SUM_W = PARTIAL_W + SLICE_W;
+  localparam int unsigned PAIR_SHIFT = 2 * SLICE_W;
   localparam int unsigned MAP_SHIFT = $clog2(DESC_BYTES);
   localparam int unsigned RESULT_SHIFT = $clog2(RESULT_BYTES);
   localparam logic [END_W-1:0] ADDR_LIMIT = END_W'(1) << AXI_ADDR_W;
 
-  localparam int unsigned SPAN_W = END_W + 1;  // signed, for the base less one stride
-
   typedef logic [END_W-1:0] end_t;
   typedef logic [SPAN_W-1:0] span_t;
+
+  // A wide add is split at bit LOW_W over two stages. The first adds the low
+  // halves and both sums of the high halves, with and without a carry in, and
+  // the second picks the high sum by the low carry.
+  typedef struct packed {
+    logic [HIGH_W-1:0] high_carry;
+    logic [HIGH_W-1:0] high;
+    logic [LOW_W:0]    low;
+  } split_t;
+
+  function automatic split_t split_add(input span_t a, input span_t b);
+    split_t sum;
+    sum.low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]};
+    sum.high = a[SPAN_W-1:LOW_W] + b[SPAN_W-1:LOW_W];
+    sum.high_carry = HIGH_W'(({a[SPAN_W-1:LOW_W], 1'b1} + {b[SPAN_W-1:LOW_W], 1'b1}) >> 1);
+    return sum;
+  endfunction
+
+  function automatic span_t split_join(input split_t sum);
+    return {sum.low[LOW_W] ? sum.high_carry : sum.high, sum.low[LOW_W-1:0]};
+  endfunction
 
   // A product by four stride bits as a tree of adds of shifted copies, which
   // synthesis builds with fast adders where it builds a multiply as a ripple.
@@ -51,23 +75,24 @@ module skr_match_check
   // end is taken as (Q_BASE + 128 - Q_STRIDE) + Q x Q_STRIDE, so that the
   // products start from the staged copy in the clock of the start.
 
-  // STAGE 0: SNAPSHOT AND SPAN PARTIAL PRODUCTS
-  // The span multiply is cut into products by four stride bits, summed in
-  // pairs and then whole.
+  // STAGE 0: SNAPSHOT, SPAN PARTIAL PRODUCTS AND BASE ADJUSTMENT
   job_t job_r;
   logic [SLICES-1:0][PARTIAL_W-1:0] partial_r;
+  logic signed [ADJUST_W-1:0] base_adjust_r;  // 128 - Q_STRIDE
   logic [LATENCY-1:0] valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      job_r     <= '0;
-      partial_r <= '0;
+      job_r         <= '0;
+      partial_r     <= '0;
+      base_adjust_r <= '0;
     end else if (i_start) begin
       job_r <= i_job;
       for (int slice = 0; slice < SLICES; slice++) begin
         partial_r[slice] <=
             times_slice(i_job.query_count, i_job.query_stride[slice*SLICE_W+:SLICE_W]);
       end
+      base_adjust_r <= ADJUST_W'(DESC_BYTES) - ADJUST_W'(i_job.query_stride);
     end
   end
 
@@ -78,28 +103,30 @@ module skr_match_check
 
   assign o_job = job_r;
 
-  // STAGE 1: PAIR SUMS, SPAN BASE, MAP AND RESULT ENDS, FIELD CHECKS
+  // STAGE 1: PAIR SUMS, FIRST HALVES OF THE SPAN BASE, MAP END AND RESULT END
   logic [SLICES/2-1:0][PAIR_SUM_W-1:0] pair_sum_r;
-  span_t span_base_r;
-  end_t map_end_r;
-  end_t result_end_r;
+  split_t span_base_split_r;
+  split_t map_end_split_r;
+  split_t result_end_split_r;
   logic [CFG_RESULT_ALIGN:CFG_QUERY_COUNT] field_bad_r;  // codes 1 to 6
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pair_sum_r   <= '0;
-      span_base_r  <= '0;
-      map_end_r    <= '0;
-      result_end_r <= '0;
-      field_bad_r  <= '0;
+      pair_sum_r         <= '0;
+      span_base_split_r  <= '0;
+      map_end_split_r    <= '0;
+      result_end_split_r <= '0;
+      field_bad_r        <= '0;
     end else begin
       for (int pair = 0; pair < SLICES / 2; pair++) begin
         pair_sum_r[pair] <= PAIR_SUM_W'(partial_r[2*pair]) +
             (PAIR_SUM_W'(partial_r[2*pair+1]) << SLICE_W);
       end
-      span_base_r <= SPAN_W'(job_r.query_base) + SPAN_W'(DESC_BYTES) - SPAN_W'(job_r.query_stride);
-      map_end_r <= END_W'(job_r.map_base) + (END_W'(job_r.map_count) << MAP_SHIFT);
-      result_end_r <= END_W'(job_r.result_base) + (END_W'(job_r.query_count) << RESULT_SHIFT);
+      span_base_split_r <= split_add(SPAN_W'(job_r.query_base), SPAN_W'(base_adjust_r));
+      map_end_split_r <= split_add(SPAN_W'(job_r.map_base), SPAN_W'(job_r.map_count) << MAP_SHIFT);
+      result_end_split_r <= split_add(
+          SPAN_W'(job_r.result_base), SPAN_W'(job_r.query_count) << RESULT_SHIFT
+      );
       field_bad_r[CFG_QUERY_COUNT] <= (job_r.query_count == '0);
       field_bad_r[CFG_MAP_COUNT] <= (job_r.map_count < MAP_COUNT_W'(MIN_MAP_COUNT));
       field_bad_r[CFG_QUERY_ALIGN] <= (job_r.query_base[ALIGN_BITS-1:0] != '0);
@@ -110,42 +137,53 @@ module skr_match_check
     end
   end
 
-  // STAGE 2: SPAN PRODUCT, MAP AND RESULT RANGES
+  // STAGE 2: SPAN PRODUCT, SPAN BASE, MAP END AND RESULT END
+  // The low byte of the product is that of the first pair sum.
   logic [PRODUCT_W-1:0] span_product_r;
-  logic map_range_bad_r;
-  logic result_range_bad_r;
-  logic result_map_bad_r;
+  span_t span_base_r;
+  end_t map_end_r;
+  end_t result_end_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      span_product_r     <= '0;
+      span_product_r <= '0;
+      span_base_r    <= '0;
+      map_end_r      <= '0;
+      result_end_r   <= '0;
+    end else begin
+      span_product_r <= {
+        (PRODUCT_W - PAIR_SHIFT)'(pair_sum_r[0][PAIR_SUM_W-1:PAIR_SHIFT]) +
+            (PRODUCT_W - PAIR_SHIFT)'(pair_sum_r[1]),
+        pair_sum_r[0][PAIR_SHIFT-1:0]
+      };
+      span_base_r <= split_join(span_base_split_r);
+      map_end_r <= END_W'(split_join(map_end_split_r));
+      result_end_r <= END_W'(split_join(result_end_split_r));
+    end
+  end
+
+  // STAGES 3 AND 4: QUERY SPAN END, MAP AND RESULT RANGES
+  // With Q >= 1 the product covers the stride taken off the base, so the end
+  // is never negative. Q = 0 fails code 1 first.
+  split_t query_end_split_r;
+  end_t   query_end_r;
+  logic   map_range_bad_r;
+  logic   result_range_bad_r;
+  logic   result_map_bad_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      query_end_split_r  <= '0;
+      query_end_r        <= '0;
       map_range_bad_r    <= 1'b0;
       result_range_bad_r <= 1'b0;
       result_map_bad_r   <= 1'b0;
     end else begin
-      span_product_r <= PRODUCT_W'(pair_sum_r[0]) + (PRODUCT_W'(pair_sum_r[1]) << (2 * SLICE_W));
+      query_end_split_r <= split_add(span_base_r, SPAN_W'(span_product_r));
+      query_end_r <= END_W'(split_join(query_end_split_r));
       map_range_bad_r <= (map_end_r > ADDR_LIMIT);
       result_range_bad_r <= (result_end_r > ADDR_LIMIT);
       result_map_bad_r <= overlaps(job_r.result_base, result_end_r, job_r.map_base, map_end_r);
-    end
-  end
-
-  // STAGES 3 AND 4: QUERY SPAN END, LOW HALF AND THEN HIGH HALF
-  // With Q >= 1 the product covers the stride taken off the base, so the end
-  // is never negative. Q = 0 fails code 1 first.
-  logic [PRODUCT_W:0] span_low_r;
-  end_t query_end_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      span_low_r  <= '0;
-      query_end_r <= '0;
-    end else begin
-      span_low_r <= (PRODUCT_W + 1)'(span_base_r[PRODUCT_W-1:0]) + (PRODUCT_W + 1)'(span_product_r);
-      query_end_r <= END_W'({
-        span_base_r[SPAN_W-1:PRODUCT_W] + (SPAN_W - PRODUCT_W)'(span_low_r[PRODUCT_W]),
-        span_low_r[PRODUCT_W-1:0]
-      });
     end
   end
 

@@ -37,6 +37,7 @@ module skr_match_regs
 
   localparam int unsigned WORD_LSB = 2;
   localparam int unsigned COUNT_W = 32;
+  localparam int unsigned INC_W = 5;  // a write burst's results
   localparam int unsigned COUNTER_SEL_W = 6;
   localparam int unsigned ADDR_HI_W = AXI_ADDR_W - 32;
   localparam int unsigned CFG_CODE_W = $bits(cfg_code_e);
@@ -296,18 +297,17 @@ module skr_match_regs
   // COUNTERS
   // Events are registered before the add. The job ends a few clocks after
   // its last event, so every counter is final when DONE reads 1.
-  logic [NUM_COUNTERS-1:0][COUNT_W-1:0] count_r;
-  logic [NUM_COUNTERS-1:0][COUNT_W-1:0] count_inc_r;
-  logic [NUM_COUNTERS-1:0][COUNT_W-1:0] count_inc;
+  logic [NUM_COUNTERS-1:0][INC_W-1:0] count_inc_r;
+  logic [NUM_COUNTERS-1:0][INC_W-1:0] count_inc;
 
   always_comb begin
     count_inc = '0;
-    count_inc[CNT_RESULTS] = COUNT_W'(i_cnt_results);
-    count_inc[CNT_PASSED] = COUNT_W'(i_cnt_passed);
-    count_inc[CNT_PASSES] = COUNT_W'(i_cnt_pass);
-    count_inc[CNT_BUSY_CLOCKS] = COUNT_W'(running_r);
-    count_inc[CNT_RUN_CLOCKS] = COUNT_W'(i_cnt_run);
-    count_inc[CNT_ARRAY_BEATS] = COUNT_W'(i_cnt_beat);
+    count_inc[CNT_RESULTS] = INC_W'(i_cnt_results);
+    count_inc[CNT_PASSED] = INC_W'(i_cnt_passed);
+    count_inc[CNT_PASSES] = INC_W'(i_cnt_pass);
+    count_inc[CNT_BUSY_CLOCKS] = INC_W'(running_r);
+    count_inc[CNT_RUN_CLOCKS] = INC_W'(i_cnt_run);
+    count_inc[CNT_ARRAY_BEATS] = INC_W'(i_cnt_beat);
   end
 
   always_ff @(posedge i_clk) begin
@@ -315,16 +315,47 @@ module skr_match_regs
     else count_inc_r <= count_inc;
   end
 
-  // The add of a clock that accepts a start carries nothing of the last job,
-  // because that job ended before the START access.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || accept || check_stopped) begin
-      count_r <= '0;
-    end else begin
-      for (int index = 0; index < NUM_COUNTERS; index++) begin
-        count_r[index] <= count_r[index] + count_inc_r[index];
+  // Each counter adds in two halves. The high half keeps its successor in a
+  // register of its own, so a carry out of the low half only picks it, and
+  // no add spans all 32 bits. The add of a clock that accepts a start
+  // carries nothing of the last job, because that job ended before the START
+  // access.
+  localparam int unsigned HALF_W = COUNT_W / 2;
+
+  logic [NUM_COUNTERS-1:0][COUNT_W-1:0] count_r;
+  logic count_clear;
+
+  assign count_clear = accept || check_stopped;
+
+  for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
+    logic [HALF_W-1:0] low_r;
+    logic [HALF_W-1:0] high_r;
+    logic [HALF_W-1:0] high_next_r;  // high_r + 1
+    logic [  HALF_W:0] low_sum;
+
+    assign low_sum = {1'b0, low_r} + (HALF_W + 1)'(count_inc_r[index]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || count_clear) begin
+        low_r       <= '0;
+        high_r      <= '0;
+        high_next_r <= HALF_W'(1);
+      end else begin
+        low_r <= low_sum[HALF_W-1:0];
+        if (low_sum[HALF_W]) begin
+          high_r      <= high_next_r;
+          high_next_r <= high_next_r + 1'b1;
+        end
       end
     end
+
+    assign count_r[index] = {high_r, low_r};
+
+`ifndef SYNTHESIS
+    a_successor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) high_next_r == high_r + 1'b1)
+    else $error("skr_match_regs: counter %0d lost its high successor", index);
+`endif
   end
 
   // READ DATA
