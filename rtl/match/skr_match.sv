@@ -219,7 +219,8 @@ module skr_match
 
   // QUERY LOADER
   skr_match_qload #(
-      .NUM_PE(NUM_PE)
+      .NUM_PE   (NUM_PE),
+      .NUM_SLOTS(NUM_SLOTS)
   ) u_qload (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
