@@ -39,6 +39,7 @@ module skr_match_regs
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned INC_W = 5;  // a write burst's results
   localparam int unsigned COUNTER_SEL_W = 6;
+  localparam int unsigned INDEX_W = 5;
   localparam int unsigned ADDR_HI_W = AXI_ADDR_W - 32;
   localparam int unsigned CFG_CODE_W = $bits(cfg_code_e);
   localparam int unsigned OUTCOME_W = $bits(outcome_e);
@@ -65,6 +66,8 @@ module skr_match_regs
   logic wr_access;
   logic rd_access;
   logic [APB_ADDR_W-1:0] word_addr;
+  logic [INDEX_W-1:0] low_index;
+  logic in_low;
   logic in_counter;
   logic [COUNTER_SEL_W-1:0] counter_sel;
   logic mapped;
@@ -76,18 +79,32 @@ module skr_match_regs
   assign word_addr = {i_paddr[APB_ADDR_W-1:WORD_LSB], WORD_LSB'(0)};
   assign unused_apb = ^{i_pprot, i_paddr[WORD_LSB-1:0]};
 
+  // Every register below offset 0x080 differs from the others in address
+  // bits 6:2 alone, so those bits index the decode and the read mux, and the
+  // upper bits only gate them.
+  assign low_index = i_paddr[WORD_LSB+:INDEX_W];
+  assign in_low = (i_paddr[APB_ADDR_W-1:WORD_LSB+INDEX_W] == '0);
+
   assign counter_sel = i_paddr[WORD_LSB+:COUNTER_SEL_W];
   assign in_counter = (i_paddr[APB_ADDR_W-1:8] == REG_CNT_RESULTS[APB_ADDR_W-1:8]) &&
       (32'(counter_sel) < NUM_COUNTERS);
 
   always_comb begin
-    case (word_addr)
-      REG_ID, REG_BUILD, REG_CTRL, REG_STATUS, REG_INT_ENABLE, REG_INT_STATUS, REG_ERR_INFO,
-      REG_Q_BASE_LO, REG_Q_BASE_HI, REG_Q_STRIDE, REG_Q_COUNT, REG_M_BASE_LO, REG_M_BASE_HI,
-      REG_M_COUNT, REG_R_BASE_LO, REG_R_BASE_HI, REG_RATIO:
-      mapped = 1'b1;
-      default: mapped = in_counter;
-    endcase
+    mapped = in_counter;
+    if (in_low) begin
+      case (low_index)
+        REG_ID[WORD_LSB+:INDEX_W], REG_BUILD[WORD_LSB+:INDEX_W], REG_CTRL[WORD_LSB+:INDEX_W],
+        REG_STATUS[WORD_LSB+:INDEX_W], REG_INT_ENABLE[WORD_LSB+:INDEX_W],
+        REG_INT_STATUS[WORD_LSB+:INDEX_W], REG_ERR_INFO[WORD_LSB+:INDEX_W],
+        REG_Q_BASE_LO[WORD_LSB+:INDEX_W], REG_Q_BASE_HI[WORD_LSB+:INDEX_W],
+        REG_Q_STRIDE[WORD_LSB+:INDEX_W], REG_Q_COUNT[WORD_LSB+:INDEX_W],
+        REG_M_BASE_LO[WORD_LSB+:INDEX_W], REG_M_BASE_HI[WORD_LSB+:INDEX_W],
+        REG_M_COUNT[WORD_LSB+:INDEX_W], REG_R_BASE_LO[WORD_LSB+:INDEX_W],
+        REG_R_BASE_HI[WORD_LSB+:INDEX_W], REG_RATIO[WORD_LSB+:INDEX_W]:
+        mapped = 1'b1;
+        default: mapped = 1'b0;
+      endcase
+    end
   end
 
   // PREADY follows the reset input, so an access in the first clock after reset completes at once.
@@ -102,22 +119,25 @@ module skr_match_regs
   logic [31:0] staged_new;
   logic staged_write;
 
-  assign staged_write = wr_access && (word_addr inside {REG_Q_BASE_LO, REG_Q_BASE_HI,
-      REG_Q_STRIDE, REG_Q_COUNT, REG_M_BASE_LO, REG_M_BASE_HI, REG_M_COUNT, REG_R_BASE_LO,
-      REG_R_BASE_HI, REG_RATIO});
+  assign staged_write = wr_access && in_low && (low_index inside {
+      REG_Q_BASE_LO[WORD_LSB+:INDEX_W], REG_Q_BASE_HI[WORD_LSB+:INDEX_W],
+      REG_Q_STRIDE[WORD_LSB+:INDEX_W], REG_Q_COUNT[WORD_LSB+:INDEX_W],
+      REG_M_BASE_LO[WORD_LSB+:INDEX_W], REG_M_BASE_HI[WORD_LSB+:INDEX_W],
+      REG_M_COUNT[WORD_LSB+:INDEX_W], REG_R_BASE_LO[WORD_LSB+:INDEX_W],
+      REG_R_BASE_HI[WORD_LSB+:INDEX_W], REG_RATIO[WORD_LSB+:INDEX_W]});
 
   always_comb begin
-    case (word_addr)
-      REG_Q_BASE_LO: staged_old = staged_r.query_base[31:0];
-      REG_Q_BASE_HI: staged_old = 32'(staged_r.query_base[AXI_ADDR_W-1:32]);
-      REG_Q_STRIDE: staged_old = 32'(staged_r.query_stride);
-      REG_Q_COUNT: staged_old = 32'(staged_r.query_count);
-      REG_M_BASE_LO: staged_old = staged_r.map_base[31:0];
-      REG_M_BASE_HI: staged_old = 32'(staged_r.map_base[AXI_ADDR_W-1:32]);
-      REG_M_COUNT: staged_old = 32'(staged_r.map_count);
-      REG_R_BASE_LO: staged_old = staged_r.result_base[31:0];
-      REG_R_BASE_HI: staged_old = 32'(staged_r.result_base[AXI_ADDR_W-1:32]);
-      REG_RATIO: staged_old = 32'(staged_r.ratio);
+    case (low_index)
+      REG_Q_BASE_LO[WORD_LSB+:INDEX_W]: staged_old = staged_r.query_base[31:0];
+      REG_Q_BASE_HI[WORD_LSB+:INDEX_W]: staged_old = 32'(staged_r.query_base[AXI_ADDR_W-1:32]);
+      REG_Q_STRIDE[WORD_LSB+:INDEX_W]: staged_old = 32'(staged_r.query_stride);
+      REG_Q_COUNT[WORD_LSB+:INDEX_W]: staged_old = 32'(staged_r.query_count);
+      REG_M_BASE_LO[WORD_LSB+:INDEX_W]: staged_old = staged_r.map_base[31:0];
+      REG_M_BASE_HI[WORD_LSB+:INDEX_W]: staged_old = 32'(staged_r.map_base[AXI_ADDR_W-1:32]);
+      REG_M_COUNT[WORD_LSB+:INDEX_W]: staged_old = 32'(staged_r.map_count);
+      REG_R_BASE_LO[WORD_LSB+:INDEX_W]: staged_old = staged_r.result_base[31:0];
+      REG_R_BASE_HI[WORD_LSB+:INDEX_W]: staged_old = 32'(staged_r.result_base[AXI_ADDR_W-1:32]);
+      REG_RATIO[WORD_LSB+:INDEX_W]: staged_old = 32'(staged_r.ratio);
       default: staged_old = '0;
     endcase
   end
@@ -128,17 +148,20 @@ module skr_match_regs
     if (!i_rst_n) begin
       staged_r <= '0;
     end else if (staged_write) begin
-      case (word_addr)
-        REG_Q_BASE_LO: staged_r.query_base[31:0] <= staged_new;
-        REG_Q_BASE_HI: staged_r.query_base[AXI_ADDR_W-1:32] <= staged_new[ADDR_HI_W-1:0];
-        REG_Q_STRIDE: staged_r.query_stride <= staged_new[STRIDE_W-1:0];
-        REG_Q_COUNT: staged_r.query_count <= staged_new[QUERY_COUNT_W-1:0];
-        REG_M_BASE_LO: staged_r.map_base[31:0] <= staged_new;
-        REG_M_BASE_HI: staged_r.map_base[AXI_ADDR_W-1:32] <= staged_new[ADDR_HI_W-1:0];
-        REG_M_COUNT: staged_r.map_count <= staged_new[MAP_COUNT_W-1:0];
-        REG_R_BASE_LO: staged_r.result_base[31:0] <= staged_new;
-        REG_R_BASE_HI: staged_r.result_base[AXI_ADDR_W-1:32] <= staged_new[ADDR_HI_W-1:0];
-        REG_RATIO: staged_r.ratio <= staged_new[RATIO_W-1:0];
+      case (low_index)
+        REG_Q_BASE_LO[WORD_LSB+:INDEX_W]: staged_r.query_base[31:0] <= staged_new;
+        REG_Q_BASE_HI[WORD_LSB+:INDEX_W]:
+        staged_r.query_base[AXI_ADDR_W-1:32] <= staged_new[ADDR_HI_W-1:0];
+        REG_Q_STRIDE[WORD_LSB+:INDEX_W]: staged_r.query_stride <= staged_new[STRIDE_W-1:0];
+        REG_Q_COUNT[WORD_LSB+:INDEX_W]: staged_r.query_count <= staged_new[QUERY_COUNT_W-1:0];
+        REG_M_BASE_LO[WORD_LSB+:INDEX_W]: staged_r.map_base[31:0] <= staged_new;
+        REG_M_BASE_HI[WORD_LSB+:INDEX_W]:
+        staged_r.map_base[AXI_ADDR_W-1:32] <= staged_new[ADDR_HI_W-1:0];
+        REG_M_COUNT[WORD_LSB+:INDEX_W]: staged_r.map_count <= staged_new[MAP_COUNT_W-1:0];
+        REG_R_BASE_LO[WORD_LSB+:INDEX_W]: staged_r.result_base[31:0] <= staged_new;
+        REG_R_BASE_HI[WORD_LSB+:INDEX_W]:
+        staged_r.result_base[AXI_ADDR_W-1:32] <= staged_new[ADDR_HI_W-1:0];
+        REG_RATIO[WORD_LSB+:INDEX_W]: staged_r.ratio <= staged_new[RATIO_W-1:0];
         default: ;
       endcase
     end
@@ -378,27 +401,30 @@ module skr_match_regs
     build[BUILD_SLOTS_LSB+:8] = 8'(NUM_SLOTS);
   end
 
+  logic [31:0] low_rdata;
+  logic [31:0] counter_rdata;
+
   always_comb begin
-    rdata = '0;
-    case (word_addr)
-      REG_ID: rdata = ID_VALUE;
-      REG_BUILD: rdata = build;
-      REG_STATUS: rdata = status;
-      REG_INT_ENABLE: rdata = 32'(int_enable_r);
-      REG_INT_STATUS: rdata = 32'(int_status_r);
-      REG_ERR_INFO: rdata = 32'(err_r);
-      REG_Q_BASE_LO, REG_Q_BASE_HI, REG_Q_STRIDE, REG_Q_COUNT, REG_M_BASE_LO, REG_M_BASE_HI,
-      REG_M_COUNT, REG_R_BASE_LO, REG_R_BASE_HI, REG_RATIO:
-      rdata = staged_old;
-      default: begin
-        if (in_counter) begin
-          for (int index = 0; index < NUM_COUNTERS; index++) begin
-            if (32'(counter_sel) == index) rdata = count_r[index];
-          end
-        end
-      end
+    low_rdata = '0;
+    case (low_index)
+      REG_ID[WORD_LSB+:INDEX_W]: low_rdata = ID_VALUE;
+      REG_BUILD[WORD_LSB+:INDEX_W]: low_rdata = build;
+      REG_STATUS[WORD_LSB+:INDEX_W]: low_rdata = status;
+      REG_INT_ENABLE[WORD_LSB+:INDEX_W]: low_rdata = 32'(int_enable_r);
+      REG_INT_STATUS[WORD_LSB+:INDEX_W]: low_rdata = 32'(int_status_r);
+      REG_ERR_INFO[WORD_LSB+:INDEX_W]: low_rdata = 32'(err_r);
+      default: low_rdata = staged_old;
     endcase
   end
+
+  always_comb begin
+    counter_rdata = '0;
+    for (int index = 0; index < NUM_COUNTERS; index++) begin
+      if (32'(counter_sel) == index) counter_rdata = count_r[index];
+    end
+  end
+
+  assign rdata = in_low ? low_rdata : (in_counter ? counter_rdata : '0);
 
   assign o_prdata = rd_access ? rdata : '0;
 
