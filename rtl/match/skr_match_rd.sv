@@ -56,7 +56,11 @@ module skr_match_rd
   localparam int unsigned TAG_COUNT_W = $clog2(AXI_MAX_READS + 1);
   localparam int unsigned PRODUCT_W = QUERY_COUNT_W + STRIDE_W;
   localparam int unsigned BASE_SPLIT = 20;
-  localparam int unsigned LOAD_STEPS = 3;  // multiply, low sum, high sum
+  localparam int unsigned LOAD_STEPS = 5;  // partials, pair sums, product, low sum, high sum
+  localparam int unsigned DIGIT_W = 4;  // stride bits of one partial product
+  localparam int unsigned NUM_PARTIALS = STRIDE_W / DIGIT_W;
+  localparam int unsigned PARTIAL_W = QUERY_COUNT_W + DIGIT_W;
+  localparam int unsigned PAIR_SUM_W = PARTIAL_W + DIGIT_W;
   localparam int unsigned NUM_SOURCES = 2;
   localparam int unsigned SRC_QUERY = 0;
   localparam int unsigned SRC_MAP = 1;
@@ -77,22 +81,26 @@ module skr_match_rd
 
   localparam int unsigned TAG_W = $bits(tag_t);
 
-  logic                    issue;
-  logic                    q_take;
-  logic                    m_take;
-  logic  [NUM_SOURCES-1:0] cur_empty;  // nothing left to issue
+  logic issue;
+  logic q_take;
+  logic m_take;
+  logic [NUM_SOURCES-1:0] cur_empty;  // nothing left to issue
 
   // LOAD ADDRESS
-  // The pass's first query is at Q_BASE + first_query x Q_STRIDE. The multiply and
-  // both halves of the 40-bit add have stages of their own.
+  // The pass's first query is at Q_BASE + first_query x Q_STRIDE. The multiply
+  // takes three stages, as four 16 x 4 partial products summed in pairs, and each
+  // half of the 40-bit add takes one more.
   /* verilator lint_off UNUSEDSIGNAL */
-  pass_t                   load_pass_r;  // U and the last-pass flag are not needed here
+  pass_t load_pass_r;  // U and the last-pass flag are not needed here
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [ LOAD_STEPS-1:0] load_step_r;
-  logic  [  PRODUCT_W-1:0] product_r;
-  logic  [   BASE_SPLIT:0] first_low_r;
-  logic  [   STRIDE_W-1:0] stride_r;
-  logic                    contig_r;  // a stride of 128 bytes, so the pass is one span
+  logic [LOAD_STEPS-1:0] load_step_r;
+  logic [PRODUCT_W-1:0] product_r;
+  logic [PARTIAL_W-1:0] partial_r[NUM_PARTIALS];
+  logic [PAIR_SUM_W-1:0] pair_sum_r[NUM_PARTIALS/2];
+  addr_t base_r;
+  logic [BASE_SPLIT:0] first_low_r;
+  logic [STRIDE_W-1:0] stride_r;
+  logic contig_r;  // a stride of 128 bytes, so the pass is one span
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) load_step_r <= '0;
@@ -103,13 +111,25 @@ module skr_match_rd
     if (i_load_start) begin
       load_pass_r <= i_load_pass;
       stride_r <= i_job.query_stride;
+      base_r <= i_job.query_base;
       contig_r <= (i_job.query_stride == STRIDE_W'(DESC_BYTES));
     end
     if (load_step_r[0]) begin
-      product_r <= PRODUCT_W'(load_pass_r.first_query) * PRODUCT_W'(stride_r);
+      for (int d = 0; d < NUM_PARTIALS; d++) begin
+        partial_r[d] <= PARTIAL_W'(load_pass_r.first_query) *
+            PARTIAL_W'(stride_r[d*DIGIT_W+:DIGIT_W]);
+      end
     end
     if (load_step_r[1]) begin
-      first_low_r <= {1'b0, i_job.query_base[BASE_SPLIT-1:0]} + {1'b0, product_r[BASE_SPLIT-1:0]};
+      for (int d = 0; d < NUM_PARTIALS / 2; d++) begin
+        pair_sum_r[d] <= PAIR_SUM_W'(partial_r[2*d]) + (PAIR_SUM_W'(partial_r[2*d+1]) << DIGIT_W);
+      end
+    end
+    if (load_step_r[2]) begin
+      product_r <= PRODUCT_W'(pair_sum_r[0]) + (PRODUCT_W'(pair_sum_r[1]) << (2 * DIGIT_W));
+    end
+    if (load_step_r[3]) begin
+      first_low_r <= {1'b0, base_r[BASE_SPLIT-1:0]} + {1'b0, product_r[BASE_SPLIT-1:0]};
     end
   end
 
@@ -147,7 +167,7 @@ module skr_match_rd
     step_low_r <= {1'b0, seg_addr_r[STRIDE_W-1:0]} + {1'b0, stride_r};
     if (load_step_r[LOAD_STEPS-1]) begin
       seg_addr_r <= {
-        i_job.query_base[AXI_ADDR_W-1:BASE_SPLIT] +
+        base_r[AXI_ADDR_W-1:BASE_SPLIT] +
             (AXI_ADDR_W - BASE_SPLIT)'(product_r[PRODUCT_W-1:BASE_SPLIT]) +
             (AXI_ADDR_W - BASE_SPLIT)'(first_low_r[BASE_SPLIT]),
         first_low_r[BASE_SPLIT-1:0]
