@@ -107,6 +107,7 @@ module tb_skr_match_rd;
     longint m_base;
     int     m_count;
     int     pass_size;      // queries of every pass but the last
+    int     first_pass;     // earlier passes of the job are not run
     int     ready_pct;      // ARREADY
     int     gap_pct;        // clocks without a due R beat
     int     lat_min;        // clocks from AR acceptance to the first beat
@@ -332,7 +333,7 @@ module tb_skr_match_rd;
         if (want_m && addr != prev_addr)
           fail($sformatf("map beat %h, R carried %h", addr, prev_addr));
       end
-      fifo.push_back((delivered_m / (DESC_BEATS * plan.m_count)));
+      fifo.push_back(plan.first_pass + delivered_m / (DESC_BEATS * plan.m_count));
       delivered_m++;
       if (fifo.size() > MAP_FIFO_BEATS) fail("map FIFO overflow");
       if (plan.measure) begin
@@ -445,7 +446,7 @@ module tb_skr_match_rd;
       burst.err_beat = -1;
       burst.bad_id   = plan.err_bad_id;
       if (bursts_seen == plan.err_burst) burst.err_beat = random_range(0, beats - 1);
-      if (plan.err_sweep_end && to_map && burst.pass == 0 && m_reqs.size() == 0) begin
+      if (plan.err_sweep_end && to_map && burst.pass == plan.first_pass && m_reqs.size() == 0) begin
         burst.err_beat = beats - 1;
       end
       if (plan.err_twice && plan.err_burst != 0 && bursts_seen == plan.err_burst + 1) begin
@@ -577,7 +578,7 @@ module tb_skr_match_rd;
         end
       end
       if (!load_active && load_next < num_passes &&
-          (load_next == 0 || pass_popped[load_next-1] == DESC_BEATS * plan.m_count)) begin
+          (load_next == plan.first_pass || pass_popped[load_next-1] == DESC_BEATS * plan.m_count)) begin
         if (load_wait > 0) load_wait--;
         else begin
           begin_load(load_next);
@@ -614,12 +615,14 @@ module tb_skr_match_rd;
 
   task automatic end_job();
     if (!stopping && !err_seen) begin
-      if (delivered_q != DESC_BEATS * plan.q_count) begin
-        fail($sformatf("%0d query beats, expected %0d", delivered_q, DESC_BEATS * plan.q_count));
+      int queries_run = plan.q_count - plan.first_pass * plan.pass_size;
+      int passes_run = num_passes - plan.first_pass;
+      if (delivered_q != DESC_BEATS * queries_run) begin
+        fail($sformatf("%0d query beats, expected %0d", delivered_q, DESC_BEATS * queries_run));
       end
-      if (delivered_m != DESC_BEATS * plan.m_count * num_passes) begin
+      if (delivered_m != DESC_BEATS * plan.m_count * passes_run) begin
         fail($sformatf(
-             "%0d map beats, expected %0d", delivered_m, DESC_BEATS * plan.m_count * num_passes));
+             "%0d map beats, expected %0d", delivered_m, DESC_BEATS * plan.m_count * passes_run));
       end
       if (q_reqs.size() != 0 || m_reqs.size() != 0) fail("beats never requested");
     end
@@ -735,7 +738,14 @@ module tb_skr_match_rd;
     endcase
     p.q_base = QUERY_REGION + 16 * longint'(random_range(0, 1 << 22));
     if (chance(50)) p.q_base = near_page_end(p.q_base);
+    p.first_pass = 0;
     passes = (p.q_count + p.pass_size - 1) / p.pass_size;
+    if (chance(10)) begin
+      p.q_count = random_range(60000, 65535);
+      p.pass_size = random_range(256, 512);
+      p.first_pass = (p.q_count + p.pass_size - 1) / p.pass_size - random_range(1, 2);
+      passes = (p.q_count + p.pass_size - 1) / p.pass_size - p.first_pass;
+    end
     entries_max = 1200 / passes;
     if (entries_max > 300) entries_max = 300;
     if (entries_max < 2) entries_max = 2;
@@ -753,7 +763,7 @@ module tb_skr_match_rd;
     p.rate_aim = 0.0;
     p.err_sweep_end = 1'b0;
     p.err_ar_sync = 1'b0;
-    bursts = (DESC_BEATS * p.q_count * ((p.q_stride == DESC_BYTES) ? 1 : 2) + AXI_MAX_BEATS - 1) /
+    bursts = (DESC_BEATS * (p.q_count - p.first_pass * p.pass_size) * ((p.q_stride == DESC_BYTES) ? 1 : 2) + AXI_MAX_BEATS - 1) /
         AXI_MAX_BEATS + passes * ((DESC_BEATS * p.m_count + AXI_MAX_BEATS - 1) / AXI_MAX_BEATS);
     if (kind < 2) begin
       p.stop_clock = random_range(1, 1500);
@@ -782,8 +792,8 @@ module tb_skr_match_rd;
     job.map_count = entry_index_t'(p.m_count);
     job.result_base = '0;
     job.ratio = '0;
-    load_next = 0;
-    sweep_next = 0;
+    load_next = p.first_pass;
+    sweep_next = p.first_pass;
     load_wait = 0;
     sweep_wait = 0;
     job_start = now;
@@ -826,6 +836,7 @@ module tb_skr_match_rd;
     p = random_plan(0);
     p.name = "full rate, latency 64";
     p.q_count = 1;
+    p.first_pass = 0;
     p.pass_size = 512;
     p.q_stride = 128;
     p.m_count = FULL_RATE_ENTRIES;
@@ -851,6 +862,7 @@ module tb_skr_match_rd;
     p = random_plan(0);
     p.name = "load behind a full map FIFO";
     p.q_count = 80;
+    p.first_pass = 0;
     p.pass_size = 40;
     p.q_stride = 144;
     p.m_count = 100;
@@ -859,6 +871,22 @@ module tb_skr_match_rd;
     p.pop_pct = 100;
     p.stop_clock = 0;
     p.err_burst = 0;
+    run_job(p);
+
+    // The last two passes of a job of 65,535 queries at the widest stride, so the
+    // first query's address takes every bit of the product.
+    p = random_plan(0);
+    p.name = "tail of the largest job";
+    p.q_count = 65535;
+    p.pass_size = 512;
+    p.first_pass = 126;
+    p.q_stride = 65520;
+    p.m_count = 40;
+    p.m_base = MAP_REGION + 16 * 3;
+    p.stop_clock = 0;
+    p.err_burst = 0;
+    p.err_sweep_end = 1'b0;
+    p = with_traffic(p, 0);
     run_job(p);
 
     for (int i = 1; i <= jobs_wanted; i++) run_job(random_plan(i));
@@ -878,6 +906,7 @@ module tb_skr_match_rd;
     run_job(p);
     p.name = "error at the end of a sweep";
     p.q_count = 60;
+    p.first_pass = 0;
     p.pass_size = 30;
     p.m_count = 100;
     p.m_base = MAP_REGION + 16 * 7;
@@ -903,6 +932,7 @@ module tb_skr_match_rd;
         p = random_plan(jobs_wanted + 2);
         p.name = "reset in mid-job";
         p.q_count = 100;
+        p.first_pass = 0;
         p.pass_size = 50;
         p.m_count = 200;
         p.m_base = MAP_REGION + 16 * 300;
