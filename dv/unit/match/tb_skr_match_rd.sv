@@ -776,6 +776,31 @@ module tb_skr_match_rd;
     return p;
   endfunction
 
+  // A job of the given shape with no stop or error, whose every map beat is
+  // popped as soon as its pass is loaded
+  function automatic plan_t directed_plan(string name, int q_count, int pass_size, int q_stride,
+                                          int m_count, longint m_base, int traffic);
+    plan_t p = random_plan(0);
+    p.name = name;
+    p.q_count = q_count;
+    p.first_pass = 0;
+    p.pass_size = pass_size;
+    p.q_stride = q_stride;
+    p.m_count = m_count;
+    p.m_base = m_base;
+    p = with_traffic(p, traffic);
+    p.pop_pct = 100;
+    p.stop_clock = 0;
+    p.err_burst = 0;
+    p.err_bad_id = 1'b0;
+    p.err_twice = 1'b0;
+    p.err_sweep_end = 1'b0;
+    p.err_ar_sync = 1'b0;
+    p.measure = 1'b0;
+    p.rate_aim = 0.0;
+    return p;
+  endfunction
+
   task automatic run_job(plan_t p);
     @(negedge clk);
     plan = p;
@@ -833,21 +858,10 @@ module tb_skr_match_rd;
 
     // Full rate at one slot row: the map at one beat per clock behind a fixed and
     // a random read latency of 64 clocks on average.
-    p = random_plan(0);
-    p.name = "full rate, latency 64";
-    p.q_count = 1;
-    p.first_pass = 0;
-    p.pass_size = 512;
-    p.q_stride = 128;
-    p.m_count = FULL_RATE_ENTRIES;
-    p.m_base = MAP_REGION + 16 * 7;
-    p.ready_pct = 100;
-    p.gap_pct = 0;
+    p = directed_plan("full rate, latency 64", 1, 512, 128, FULL_RATE_ENTRIES, MAP_REGION + 16 * 7,
+                      0);
     p.lat_min = 64;
     p.lat_max = 64;
-    p.pop_pct = 100;
-    p.stop_clock = 0;
-    p.err_burst = 0;
     p.measure = 1'b1;
     p.rate_aim = 1.0;
     run_job(p);
@@ -859,34 +873,14 @@ module tb_skr_match_rd;
 
     // A load behind a full map FIFO: the map bursts of pass 1 wait for credit
     // while the load of pass 1 goes ahead of them.
-    p = random_plan(0);
-    p.name = "load behind a full map FIFO";
-    p.q_count = 80;
-    p.first_pass = 0;
-    p.pass_size = 40;
-    p.q_stride = 144;
-    p.m_count = 100;
-    p.m_base = near_page_end(MAP_REGION + 16 * 5000);
-    p = with_traffic(p, 2);
-    p.pop_pct = 100;
-    p.stop_clock = 0;
-    p.err_burst = 0;
-    run_job(p);
+    run_job(
+        directed_plan(
+        "load behind a full map FIFO", 80, 40, 144, 100, near_page_end(MAP_REGION + 16 * 5000), 2));
 
     // The last two passes of a job of 65,535 queries at the widest stride, so the
     // first query's address takes every bit of the product.
-    p = random_plan(0);
-    p.name = "tail of the largest job";
-    p.q_count = 65535;
-    p.pass_size = 512;
+    p = directed_plan("tail of the largest job", 65535, 512, 65520, 40, MAP_REGION + 16 * 3, 0);
     p.first_pass = 126;
-    p.q_stride = 65520;
-    p.m_count = 40;
-    p.m_base = MAP_REGION + 16 * 3;
-    p.stop_clock = 0;
-    p.err_burst = 0;
-    p.err_sweep_end = 1'b0;
-    p = with_traffic(p, 0);
     run_job(p);
 
     for (int i = 1; i <= jobs_wanted; i++) run_job(random_plan(i));
@@ -904,23 +898,16 @@ module tb_skr_match_rd;
     p.name = "error response twice";
     p.err_bad_id = 1'b0;
     run_job(p);
-    p.name = "error at the end of a sweep";
-    p.q_count = 60;
-    p.first_pass = 0;
-    p.pass_size = 30;
-    p.m_count = 100;
-    p.m_base = MAP_REGION + 16 * 7;
-    p.err_burst = 0;
-    p.err_twice = 1'b0;
+
+    p = directed_plan("error at the end of a sweep", 60, 30, 128, 100, MAP_REGION + 16 * 7, 2);
     p.err_sweep_end = 1'b1;
-    p = with_traffic(p, 2);
-    p.pop_pct = 100;
     run_job(p);
     if (err_pass_last != 0) begin
       $error("tb_skr_match_rd: the sweep-end error did not fail pass 0");
       failed++;
     end
-    p.err_sweep_end = 1'b0;
+
+    p = random_plan(jobs_wanted + 2);
     p.name = "stop with bursts in flight";
     p.err_burst = 0;
     p.stop_clock = 40;
@@ -928,29 +915,13 @@ module tb_skr_match_rd;
     run_job(p);
 
     fork
-      begin
-        p = random_plan(jobs_wanted + 2);
-        p.name = "reset in mid-job";
-        p.q_count = 100;
-        p.first_pass = 0;
-        p.pass_size = 50;
-        p.m_count = 200;
-        p.m_base = MAP_REGION + 16 * 300;
-        p.stop_clock = 0;
-        p.err_burst = 0;
-        p = with_traffic(p, 2);
-        run_job(p);
-      end
+      run_job(directed_plan("reset in mid-job", 100, 50, 144, 200, MAP_REGION + 16 * 300, 2));
       begin
         repeat (300) @(negedge clk);
         reset_engine(3);
       end
     join
-    p = random_plan(jobs_wanted + 3);
-    p.name = "job after the reset";
-    p.stop_clock = 0;
-    p.err_burst = 0;
-    run_job(p);
+    run_job(directed_plan("job after the reset", 30, 16, 128, 50, MAP_REGION + 16 * 11, 1));
 
     $display("tb_skr_match_rd: 4 KB splits %0d query, %0d map; AR waits %0d; EXOKAY beats %0d",
              seen_q_split, seen_m_split, seen_ar_wait, seen_exokay);
