@@ -46,10 +46,21 @@ module skr_match_out
   localparam int unsigned MAX_BURSTS = 8;  // bursts awaiting a response
   localparam int unsigned RESERVED_W = $clog2(WRITE_BUFFER_BEATS + 1);
   localparam int unsigned OWED_W = $clog2(MAX_BURSTS * AXI_MAX_BEATS + 1);
-  localparam int unsigned BURST_COUNT_W = $clog2(WRITE_BUFFER_BEATS + 1);
   localparam int unsigned B_COUNT_W = $clog2(MAX_BURSTS + 1);
-  localparam int unsigned LOW_W = 16;  // d2 bits in the low partial product
+  localparam int unsigned LOW_W = 16;  // zero bits of d1 x 65,536
+  localparam int unsigned DIGIT_W = 4;
+  localparam int unsigned DIGIT_VALUES = 1 << DIGIT_W;
+  localparam int unsigned NUM_DIGITS = 6;  // of d2, in pairs
+  localparam int unsigned NUM_PAIRS = NUM_DIGITS / 2;
+  localparam int unsigned SMALL_DIGITS = 4;  // table entries built from R and 2 R
+  localparam int unsigned SMALL_W = RATIO_W + 2;
+  localparam int unsigned PART_W = RATIO_W + DIGIT_W;  // R x digit
+  localparam int unsigned PAIR_SUM_W = PART_W + DIGIT_W + 1;
+  localparam int unsigned SUM_W = PAIR_SUM_W + 2 * DIGIT_W + 1;
+  localparam int unsigned DIFF_W = PAIR_SUM_W + 1;  // signed
   localparam int unsigned BEAT_LSB = $clog2(BEAT_BYTES);
+  localparam int unsigned ADDR_LOW_W = 20;  // address bits 23:4
+  localparam int unsigned ADDR_HIGH_W = AXI_ADDR_W - BEAT_LSB - ADDR_LOW_W;
   localparam logic [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
 
   typedef skr_pkg::burst_beats_t burst_beats_t;
@@ -72,17 +83,17 @@ module skr_match_out
   logic unused_settings;
 
   assign unused_settings = ^{i_job.query_base, i_job.query_stride, i_job.query_count,
-                             i_job.map_base, i_job.map_count};
+                             i_job.map_base, i_job.map_count, i_job.result_base[BEAT_LSB-1:0]};
 
   // JOB SETTINGS
   // Local copies keep the settings port out of the multiply and the address add. The
   // copy lags the port by a clock, and the first result of a job comes far later.
-  logic  [RATIO_W-1:0] ratio_r;
-  addr_t               result_base_r;
+  logic [RATIO_W-1:0] ratio_r;
+  logic [AXI_ADDR_W-1:BEAT_LSB] result_base_r;
 
   always_ff @(posedge i_clk) begin
     ratio_r       <= i_job.ratio;
-    result_base_r <= i_job.result_base;
+    result_base_r <= i_job.result_base[AXI_ADDR_W-1:BEAT_LSB];
   end
 
   // CAPTURE
@@ -124,51 +135,94 @@ module skr_match_out
 
   assign o_drain_ready = drain_ready_r;
 
+  // RATIO TABLE
+  // R x d2 is summed from R x k, k = 0 to 15, for each 4-bit digit of d2. The table
+  // depends on the ratio alone, so it is built while the job starts and only table
+  // reads and adds of at most 25 bits are left on the way of a result.
+  logic [SMALL_W-1:0] ratio_small_r[SMALL_DIGITS];  // R x j, j = 0 to 3
+  logic [ PART_W-1:0] ratio_table_r[DIGIT_VALUES];
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < SMALL_DIGITS; j++) begin
+      ratio_small_r[j] <= ((j & 1) != 0 ? SMALL_W'(ratio_r) : '0) +
+          ((j & 2) != 0 ? SMALL_W'(ratio_r) << 1 : '0);
+    end
+    for (int k = 0; k < DIGIT_VALUES; k++) begin
+      ratio_table_r[k] <= PART_W'(ratio_small_r[k%SMALL_DIGITS]) +
+          (PART_W'(ratio_small_r[k/SMALL_DIGITS]) << 2);
+    end
+  end
+
   // RATIO TEST
-  // R x d2 is taken as two partial products, of the low 16 and the high 7 bits of
-  // d2, and summed in the next stage, so no stage holds more than a 16 x 16 multiply.
-  logic                                     s2_valid_r;
-  drain_t                                   s2_drain_r;
-  query_index_t                             s2_query_r;
-  logic         [        RATIO_W+LOW_W-1:0] s2_low_r;
-  logic         [RATIO_PRODUCT_W-LOW_W-1:0] s2_high_r;
-  logic                                     s3_valid_r;
-  drain_t                                   s3_drain_r;
-  query_index_t                             s3_query_r;
-  logic         [      RATIO_PRODUCT_W-1:0] s3_product_r;
-  logic                                     s4_valid_r;
-  entry_t                                   s4_entry_r;
-  logic                                     s4_last_r;
+  // d1 x 65,536 < R x d2 is taken in three stages: the digit products, their sums in
+  // pairs U0 to U2, and then V = U0 + 256 U1 beside W = d1 - U2, so that the test
+  // becomes W x 65,536 < V.
+  typedef struct packed {
+    drain_t       drain;
+    query_index_t query;
+  } held_t;
+
+  logic                                 s2_valid_r;
+  held_t                                s2_held_r;
+  logic        [            PART_W-1:0] s2_part_r       [NUM_DIGITS];
+  logic                                 s3_valid_r;
+  held_t                                s3_held_r;
+  logic        [        PAIR_SUM_W-1:0] s3_pair_r       [ NUM_PAIRS];
+  logic                                 s4_valid_r;
+  held_t                                s4_held_r;
+  logic        [             SUM_W-1:0] s4_sum_r;  // V
+  logic signed [            DIFF_W-1:0] s4_diff_r;  // W
+  logic                                 s5_valid_r;
+  entry_t                               s5_entry_r;
+  logic                                 s5_last_r;
+  logic        [NUM_DIGITS*DIGIT_W-1:0] second_digits;
+  logic signed [            DIFF_W-1:0] sum_high;
+  logic                                 test_pass;
+
+  assign second_digits = (NUM_DIGITS * DIGIT_W)'(s1_drain_r.nn.second_dist);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
       s4_valid_r <= 1'b0;
+      s5_valid_r <= 1'b0;
     end else begin
       s2_valid_r <= s1_valid_r;
       s3_valid_r <= s2_valid_r;
       s4_valid_r <= s3_valid_r;
+      s5_valid_r <= s4_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s2_drain_r <= s1_drain_r;
-    s2_query_r <= s1_query_r;
-    s2_low_r <= (RATIO_W + LOW_W)'(ratio_r) *
-        (RATIO_W + LOW_W)'(s1_drain_r.nn.second_dist[LOW_W-1:0]);
-    s2_high_r <= (RATIO_PRODUCT_W - LOW_W)'(ratio_r) *
-        (RATIO_PRODUCT_W - LOW_W)'(s1_drain_r.nn.second_dist[DIST_W-1:LOW_W]);
+    s2_held_r <= '{drain: s1_drain_r, query: s1_query_r};
+    for (int digit = 0; digit < NUM_DIGITS; digit++) begin
+      s2_part_r[digit] <= ratio_table_r[second_digits[digit*DIGIT_W+:DIGIT_W]];
+    end
 
-    s3_drain_r <= s2_drain_r;
-    s3_query_r <= s2_query_r;
-    s3_product_r <= RATIO_PRODUCT_W'(s2_low_r) + {s2_high_r, LOW_W'(0)};
+    s3_held_r <= s2_held_r;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      s3_pair_r[pair] <= PAIR_SUM_W'(s2_part_r[2*pair]) + (PAIR_SUM_W'(s2_part_r[2*pair+1]) << DIGIT_W);
+    end
 
-    s4_entry_r.burst_end <= 1'b0;
-    s4_entry_r.passed <= ({s3_drain_r.nn.best_dist, LOW_W'(0)} < s3_product_r);
-    s4_entry_r.nn <= s3_drain_r.nn;
-    s4_entry_r.query <= s3_query_r;
-    s4_last_r <= s3_drain_r.last;
+    s4_held_r <= s3_held_r;
+    s4_sum_r  <= SUM_W'(s3_pair_r[0]) + (SUM_W'(s3_pair_r[1]) << (2 * DIGIT_W));
+    s4_diff_r <= DIFF_W'(s3_held_r.drain.nn.best_dist) - DIFF_W'(s3_pair_r[2]);
+  end
+
+  // W x 65,536 < V compares W with the high part of V, with a tie broken by the low
+  // part. A negative W passes, since the high part is never negative.
+  assign sum_high = DIFF_W'(s4_sum_r[SUM_W-1:LOW_W]);
+  assign test_pass = (sum_high > s4_diff_r) ||
+      ((sum_high == s4_diff_r) && (s4_sum_r[LOW_W-1:0] != '0));
+
+  always_ff @(posedge i_clk) begin
+    s5_entry_r.burst_end <= 1'b0;
+    s5_entry_r.passed <= test_pass;
+    s5_entry_r.nn <= s4_held_r.drain.nn;
+    s5_entry_r.query <= s4_held_r.query;
+    s5_last_r <= s4_held_r.drain.last;
   end
 
   // BURST RULE
@@ -186,20 +240,20 @@ module skr_match_out
   burst_t              closed_burst;
 
   assign page_beat = result_base_r[BEAT_LSB+:skr_pkg::PAGE_BEAT_W] +
-      s4_entry_r.query[skr_pkg::PAGE_BEAT_W-1:0];
+      s5_entry_r.query[skr_pkg::PAGE_BEAT_W-1:0];
   assign limit = (open_beats_r == '0) ? skr_pkg::burst_beats(
       page_beat, skr_pkg::BEATS_LEFT_W'(AXI_MAX_BEATS)
   ) : open_limit_r;
   assign beats = open_beats_r + 1'b1;
-  assign passed = open_passed_r + burst_beats_t'(s4_entry_r.passed);
-  assign burst_close = s4_last_r || (beats == limit);
+  assign passed = open_passed_r + burst_beats_t'(s5_entry_r.passed);
+  assign burst_close = s5_last_r || (beats == limit);
 
   always_comb begin
-    buf_entry = s4_entry_r;
+    buf_entry = s5_entry_r;
     buf_entry.burst_end = burst_close;
     closed_burst.beats = beats;
     closed_burst.passed = passed;
-    closed_burst.pass_end = s4_last_r;
+    closed_burst.pass_end = s5_last_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -207,7 +261,7 @@ module skr_match_out
       open_beats_r  <= '0;
       open_limit_r  <= '0;
       open_passed_r <= '0;
-    end else if (s4_valid_r) begin
+    end else if (s5_valid_r) begin
       open_beats_r  <= burst_close ? '0 : beats;
       open_limit_r  <= limit;
       open_passed_r <= burst_close ? '0 : passed;
@@ -227,7 +281,7 @@ module skr_match_out
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
-      .i_push (s4_valid_r),
+      .i_push (s5_valid_r),
       .i_data (buf_entry),
       .o_full (buf_full),
       .i_pop  (buf_pop),
@@ -238,13 +292,19 @@ module skr_match_out
 
   // CLOSED BURSTS
   // Every closed burst still has a beat in the buffer, so the queue never holds more
-  // bursts than the buffer holds beats.
-  logic                       burst_q_full;
-  logic                       burst_q_empty;
-  logic   [BURST_COUNT_W-1:0] burst_q_count;
-  burst_t                     burst_q_head;
-  logic                       grant;
+  // bursts than the buffer holds beats. The burst at its head waits in a register of
+  // its own, so the address add of a grant starts from flops.
+  logic   burst_q_full;
+  logic   burst_q_empty;
+  burst_t burst_q_head;
+  logic   next_valid_r;  // the burst to start next
+  burst_t next_r;
+  logic   next_load;
+  logic   next_valid_nxt;
+  logic   grant;
 
+  // Its occupancy is not needed.
+  /* verilator lint_off PINCONNECTEMPTY */
   skr_fifo #(
       .DEPTH(WRITE_BUFFER_BEATS),
       .WIDTH($bits(burst_t))
@@ -252,14 +312,15 @@ module skr_match_out
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
-      .i_push (s4_valid_r && burst_close),
+      .i_push (s5_valid_r && burst_close),
       .i_data (closed_burst),
       .o_full (burst_q_full),
-      .i_pop  (grant),
+      .i_pop  (next_load),
       .o_data (burst_q_head),
       .o_empty(burst_q_empty),
-      .o_count(burst_q_count)
+      .o_count()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // WRITE ADDRESS
   // After a stop or a failed response no new burst starts. A burst whose AWVALID
@@ -278,9 +339,20 @@ module skr_match_out
   query_index_t                          aw_query_r;  // first result of the next burst to start
   logic                                  aw_done;
 
-  assign block   = i_out_stop || wr_error_r;
-  assign grant   = !burst_q_empty && !resp_q_full && !block && (!awvalid_r || i_axi_awready);
+  assign block = i_out_stop || wr_error_r;
+  assign grant = next_valid_r && !resp_q_full && !block && (!awvalid_r || i_axi_awready);
   assign aw_done = awvalid_r && i_axi_awready;
+  assign next_load = !burst_q_empty && (!next_valid_r || grant);
+  assign next_valid_nxt = next_load || (next_valid_r && !grant);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) next_valid_r <= 1'b0;
+    else next_valid_r <= next_valid_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (next_load) next_r <= burst_q_head;
+  end
 
   always_comb begin
     awvalid_nxt = awvalid_r;
@@ -294,14 +366,30 @@ module skr_match_out
       aw_query_r <= '0;
     end else begin
       awvalid_r <= awvalid_nxt;
-      if (grant) aw_query_r <= aw_query_r + QUERY_COUNT_W'(burst_q_head.beats);
+      if (grant) aw_query_r <= aw_query_r + QUERY_COUNT_W'(next_r.beats);
     end
+  end
+
+  // The address add is split at bit 24, where the high part of the base either
+  // passes or takes the carry from a copy made a clock ahead.
+  logic [ADDR_LOW_W:0] addr_low;
+  logic [ADDR_HIGH_W-1:0] base_high;
+  logic [ADDR_HIGH_W-1:0] base_high_inc_r;
+
+  assign base_high = result_base_r[AXI_ADDR_W-1-:ADDR_HIGH_W];
+  assign addr_low = (ADDR_LOW_W + 1)'(result_base_r[BEAT_LSB+:ADDR_LOW_W]) +
+      (ADDR_LOW_W + 1)'(aw_query_r);
+
+  always_ff @(posedge i_clk) begin
+    base_high_inc_r <= base_high + 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
     if (grant) begin
-      awaddr_r <= result_base_r + addr_t'({aw_query_r, BEAT_LSB'(0)});
-      awlen_r  <= skr_pkg::AXI_LEN_W'(burst_q_head.beats - 1'b1);
+      awaddr_r <= {
+        addr_low[ADDR_LOW_W] ? base_high_inc_r : base_high, addr_low[ADDR_LOW_W-1:0], BEAT_LSB'(0)
+      };
+      awlen_r <= skr_pkg::AXI_LEN_W'(next_r.beats - 1'b1);
     end
   end
 
@@ -335,7 +423,7 @@ module skr_match_out
 
   always_comb begin
     w_left_nxt = w_left_r - OWED_W'(w_done);
-    if (grant) w_left_nxt = w_left_nxt + OWED_W'(burst_q_head.beats);
+    if (grant) w_left_nxt = w_left_nxt + OWED_W'(next_r.beats);
   end
 
   always_ff @(posedge i_clk) begin
@@ -380,16 +468,14 @@ module skr_match_out
 
   // WRITE RESPONSE
   // Responses come in AW order, one per burst. Counts stop at the first failure.
-  logic                             b_take;
-  logic                             b_ok;
-  logic                             err_write_r;
-  logic                             cnt_pass_r;
-  burst_beats_t                     cnt_results_r;
-  burst_beats_t                     cnt_passed_r;
-  logic                             idle_r;
-  logic                             idle_nxt;
-  logic         [    B_COUNT_W-1:0] resp_count_nxt;
-  logic         [BURST_COUNT_W-1:0] burst_count_nxt;
+  logic         b_take;
+  logic         b_ok;
+  logic         err_write_r;
+  logic         cnt_pass_r;
+  burst_beats_t cnt_results_r;
+  burst_beats_t cnt_passed_r;
+  logic         idle_r;
+  logic         idle_nxt;
 
   // Responses are taken in every clock out of reset.
   assign o_axi_bready = i_rst_n;
@@ -407,7 +493,7 @@ module skr_match_out
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
       .i_push (grant),
-      .i_data (burst_q_head),
+      .i_data (next_r),
       .o_full (resp_q_full),
       .i_pop  (b_take),
       .o_data (resp_q_head),
@@ -443,14 +529,17 @@ module skr_match_out
   assign o_cnt_pass = cnt_pass_r;
 
   // IDLE
-  // Taken from the state of the next clock, so a burst that starts in this clock
-  // is never reported idle. A closed burst counts as pending until a stop or an
-  // error means that it will never start.
-  assign resp_count_nxt = resp_q_count + B_COUNT_W'(grant) - B_COUNT_W'(b_take);
-  assign burst_count_nxt = burst_q_count + BURST_COUNT_W'(s4_valid_r && burst_close) -
-      BURST_COUNT_W'(grant);
-  assign idle_nxt = !awvalid_nxt && (w_left_nxt == '0) && (resp_count_nxt == '0) &&
-      (i_out_stop || wr_error_nxt || (burst_count_nxt == '0));
+  // Taken from the state of the next clock, so a burst that starts in this clock is
+  // never reported idle. A closed burst counts as pending until a stop or an error
+  // means that it will never start. No burst can start while the unit may become
+  // idle, so the state of the next clock is found without the grant.
+  logic quiet;
+  logic nothing_pending;
+
+  assign quiet = !(awvalid_r && !aw_done) && (w_left_r == OWED_W'(w_done)) &&
+      (resp_q_count == B_COUNT_W'(b_take));
+  assign nothing_pending = !next_valid_r && burst_q_empty && !(s5_valid_r && burst_close);
+  assign idle_nxt = quiet && (block || nothing_pending);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) idle_r <= 1'b1;
@@ -517,7 +606,7 @@ module skr_match_out
   a_burst_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       grant |-> (OWED_W'(buf_count) >= w_credit_r + (awvalid_r ? OWED_W'(awlen_r) + 1'b1 : '0) +
-      OWED_W'(burst_q_head.beats)))
+      OWED_W'(next_r.beats)))
   else $error("skr_match_out: burst started before all its beats were buffered");
 
   a_responses_bound :
@@ -531,16 +620,16 @@ module skr_match_out
   a_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       reserved_r == RESERVED_W'(buf_count) + RESERVED_W'(s1_valid_r) + RESERVED_W'(s2_valid_r) +
-      RESERVED_W'(s3_valid_r) + RESERVED_W'(s4_valid_r))
+      RESERVED_W'(s3_valid_r) + RESERVED_W'(s4_valid_r) + RESERVED_W'(s5_valid_r))
   else $error("skr_match_out: reserved room does not match the results held");
 
   a_buffer_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s4_valid_r |-> !buf_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s5_valid_r |-> !buf_full)
   else $error("skr_match_out: write buffer overflow");
 
   a_burst_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s4_valid_r && burst_close |-> !burst_q_full)
+      s5_valid_r && burst_close |-> !burst_q_full)
   else $error("skr_match_out: burst queue overflow");
 
   a_idle_quiet :
