@@ -173,26 +173,32 @@ module tb_skr_match_out;
     end
   endfunction
 
-  // Distances with a share of ties and of products equal on both sides of the test
+  // Distances with a share of ties, of zeros and of d1 at the edge of the test,
+  // where d1 x 65,536 is just below, equal to or just above R x d2
   function automatic nn_t random_nn(int ratio);
     nn_t nn;
-    int unsigned d1;
-    int unsigned d2;
+    longint unsigned d1;
+    longint unsigned d2;
     nn.best_index = entry_index_t'($urandom);
     nn.second_index = entry_index_t'($urandom);
     d1 = $urandom_range(23'h7F_0000);
-    d2 = d1 + $urandom_range(23'h7F_FFFF - d1);
+    d2 = d1 + $urandom_range(23'h7F_FFFF - int'(d1));
     case ($urandom_range(
-        5
+        7
     ))
       0: d2 = d1;
-      1: if (ratio == 32768 && d1 < 23'h3F_FFFF) d2 = 2 * d1 + $urandom_range(1);
-      2: begin
+      1: begin
         d1 = 0;
         d2 = $urandom_range(1);
       end
+      2: d1 = (longint'(ratio) * d2 >> 16) + $urandom_range(1);
+      3: begin
+        d2 = 65536 * longint'($urandom_range(1, 127));
+        d1 = (longint'(ratio) * d2 >> 16) + $urandom_range(1);
+      end
       default: ;
     endcase
+    if (d1 > d2) d1 = d2;
     nn.best_dist   = dist_t'(d1);
     nn.second_dist = dist_t'(d2);
     return nn;
