@@ -181,7 +181,10 @@ module skr_match_regs
 
   // JOB STATE
   // BUSY covers the check and the job. A stop during the check is kept until
-  // the check decides, and a stop in the deciding clock counts as well.
+  // the check decides, and a stop in the deciding clock counts as well. A
+  // stop that reaches the sequencer after it has committed to the end of a
+  // complete job still makes the outcome a stop, since it came while BUSY
+  // read 1. Only a stop in the clock the job ends is ignored.
   logic checking_r;
   logic running_r;
   logic stop_pending_r;
@@ -195,6 +198,8 @@ module skr_match_regs
   logic refuse;
   logic job_start_r;
   logic stop_r;
+  logic stop_sent_r;
+  logic job_stop;
   logic job_end;
 
   assign busy = checking_r || running_r;
@@ -206,6 +211,7 @@ module skr_match_regs
   assign accept = check_pass && !check_stopped;
   assign refuse = check_done && (check_code != CFG_OK);
   assign job_end = (running_r && i_job_done) || check_stopped;
+  assign job_stop = stop_request && running_r && !i_job_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -214,9 +220,12 @@ module skr_match_regs
       stop_pending_r <= 1'b0;
       job_start_r    <= 1'b0;
       stop_r         <= 1'b0;
+      stop_sent_r    <= 1'b0;
     end else begin
       job_start_r <= accept;
-      stop_r      <= stop_request && running_r;
+      stop_r      <= job_stop;
+      if (accept) stop_sent_r <= 1'b0;
+      else if (job_stop) stop_sent_r <= 1'b1;
       if (start_take) checking_r <= 1'b1;
       else if (check_done) checking_r <= 1'b0;
       if (accept) running_r <= 1'b1;
@@ -254,7 +263,12 @@ module skr_match_regs
   cfg_code_e cfg_code_r;
   outcome_e end_outcome;
 
-  assign end_outcome = check_stopped ? OUTCOME_STOPPED : i_job_outcome;
+  always_comb begin
+    end_outcome = i_job_outcome;
+    if (check_stopped || (stop_sent_r && (i_job_outcome == OUTCOME_COMPLETE))) begin
+      end_outcome = OUTCOME_STOPPED;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
