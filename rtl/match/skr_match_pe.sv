@@ -41,6 +41,8 @@ module skr_match_pe
   localparam int unsigned QUADS = LANES / QUAD_LANES;
   localparam int unsigned QUAD_W = SQUARE_W + $clog2(QUAD_LANES);
   localparam int unsigned SLOT_INDEX_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
+  localparam int unsigned LOW_W = 12;  // distance bits added up with each beat
+  localparam int unsigned HIGH_W = DIST_W - LOW_W;
 
   // Flag stages of a beat: difference, square, sums of four.
   localparam int unsigned BEAT_STAGES = 3;
@@ -65,19 +67,21 @@ module skr_match_pe
 
   // Slot distance as the sum of two words
   typedef struct packed {
-    dist_t sum;
-    dist_t carry;
+    dist_t sum_word;
+    dist_t carry_word;
   } redundant_t;
 
   redundant_t acc_base;
   redundant_t acc_nxt;
   redundant_t acc_r;
+  logic [LOW_W:0] acc_low_r;  // low bits of acc_r added up, with their carry
   logic acc_end_r;  // acc_r holds a whole slot distance
   dist_t dist_r;
   logic dist_valid_r;
   logic below_best_r;  // dist_r is below the slot's best distance
   logic below_second_r;
   logic update_r;
+  logic [NUM_SLOTS-1:0] update_slot_r;  // the slot written in this clock
   logic [SLOT_W-1:0] slot_r;
   logic first_r;
   logic done_r;
@@ -117,17 +121,21 @@ module skr_match_pe
   // BEAT FLAGS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      valid_r      <= '0;
-      acc_end_r    <= 1'b0;
-      dist_valid_r <= 1'b0;
-      update_r     <= 1'b0;
-      done_r       <= 1'b0;
+      valid_r       <= '0;
+      acc_end_r     <= 1'b0;
+      dist_valid_r  <= 1'b0;
+      update_r      <= 1'b0;
+      update_slot_r <= '0;
+      done_r        <= 1'b0;
     end else begin
       valid_r      <= {valid_r[BEAT_STAGES-2:0], i_valid};
       acc_end_r    <= valid_r[BEAT_STAGES-1] && end_r[BEAT_STAGES-1];
       dist_valid_r <= acc_end_r;
       update_r     <= dist_valid_r;
-      done_r       <= update_r && i_last;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        update_slot_r[slot] <= dist_valid_r && (32'(slot_r) == slot);
+      end
+      done_r <= update_r && i_last;
     end
   end
 
@@ -138,13 +146,14 @@ module skr_match_pe
 
   // ACCUMULATOR
   // The four sums of a beat join the slot distance in carry-save form, four
-  // levels of full adders, and the sum and carry words are added up in the
-  // next clock. No carry leaves DIST_W bits, because any three words that are
-  // compressed add up to at most the slot distance.
+  // levels of full adders. The low bits of the sum and carry words are added
+  // up in the same clock and the high bits in the next, so neither add spans
+  // the whole distance. No carry leaves DIST_W bits, because any three words
+  // that are compressed add up to at most the slot distance.
   function automatic redundant_t compress(dist_t a, dist_t b, dist_t c);
     redundant_t result;
-    result.sum   = a ^ b ^ c;
-    result.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    result.sum_word   = a ^ b ^ c;
+    result.carry_word = ((a & b) | (a & c) | (b & c)) << 1;
     return result;
   endfunction
 
@@ -154,22 +163,30 @@ module skr_match_pe
     redundant_t partial;
     acc_base = start_r[BEAT_STAGES-1] ? '0 : acc_r;
     first_three = compress(DIST_W'(quad_r[0]), DIST_W'(quad_r[1]), DIST_W'(quad_r[2]));
-    last_with_acc = compress(DIST_W'(quad_r[3]), acc_base.sum, acc_base.carry);
-    partial = compress(first_three.sum, first_three.carry, last_with_acc.sum);
-    acc_nxt = compress(partial.sum, partial.carry, last_with_acc.carry);
+    last_with_acc = compress(DIST_W'(quad_r[3]), acc_base.sum_word, acc_base.carry_word);
+    partial = compress(first_three.sum_word, first_three.carry_word, last_with_acc.sum_word);
+    acc_nxt = compress(partial.sum_word, partial.carry_word, last_with_acc.carry_word);
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[BEAT_STAGES-1]) acc_r <= acc_nxt;
-    if (acc_end_r) dist_r <= acc_r.sum + acc_r.carry;
+    if (valid_r[BEAT_STAGES-1]) begin
+      acc_r     <= acc_nxt;
+      acc_low_r <= {1'b0, acc_nxt.sum_word[LOW_W-1:0]} + {1'b0, acc_nxt.carry_word[LOW_W-1:0]};
+    end
+    if (acc_end_r) begin
+      dist_r <= {
+        acc_r.sum_word[DIST_W-1:LOW_W] + acc_r.carry_word[DIST_W-1:LOW_W] + HIGH_W'(acc_low_r[LOW_W]),
+        acc_low_r[LOW_W-1:0]
+      };
+    end
   end
 
   // NEAREST PAIRS
   // The slot's pairs are read ahead and compared with the distance a clock
-  // before the update, so the update only selects. No update falls between
-  // the read and the write, since a slot distance takes eight beats. The slot
-  // and first flag are copied from the group's registers, which are steady by
-  // then.
+  // before the update, when its write enable is decoded too, so the update
+  // only selects. No update falls between the read and the write, since a
+  // slot distance takes eight beats. The slot and first flag are copied from
+  // the group's registers, which are steady by then.
   always_ff @(posedge i_clk) begin
     slot_r         <= i_slot;
     first_r        <= i_first;
@@ -199,7 +216,7 @@ module skr_match_pe
 
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (update_r && 32'(slot_r) == slot) nn_r[slot] <= nn_nxt;
+      if (update_slot_r[slot]) nn_r[slot] <= nn_nxt;
     end
   end
 
@@ -243,7 +260,7 @@ module skr_match_pe
   else $error("skr_match_pe: slot registers changed before the update");
 
   a_slot_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) update_r |-> 32'(slot_r) < NUM_SLOTS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dist_valid_r |-> 32'(slot_r) < NUM_SLOTS)
   else $error("skr_match_pe: update of slot %0d", slot_r);
 
   a_copy_row_in_range :
