@@ -20,6 +20,7 @@ module skr_match_array
   localparam int unsigned GROUP_PE = (NUM_PE < GROUP_SIZE) ? NUM_PE : GROUP_SIZE;
   localparam int unsigned NUM_GROUPS = NUM_PE / GROUP_PE;
   localparam int unsigned CHAIN_LEFT_W = $clog2(NUM_PE + 1);
+  localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_PE + 1);
 
   // A chain command is applied two clocks after it is decided, through the
   // command register and the group register. In steady flow one result waits
@@ -33,9 +34,12 @@ module skr_match_array
   bcast_t bcast_r;
   store_wr_t store_wr_r;
 
+  bcast_t group_bcast[NUM_GROUPS+1];
+  store_wr_t group_store_wr[NUM_GROUPS+1];
   logic [NUM_GROUPS-1:0] group_done;
   logic [NUM_GROUPS:0] group_chain_valid;
   drain_t group_chain[NUM_GROUPS+1];
+  logic unused_tail;
 
   logic [ROWS_W-1:0] pass_rows_r;
   logic [PASS_QUERIES_W-1:0] pass_queries_r;
@@ -50,10 +54,12 @@ module skr_match_array
   logic issue_copy;
   logic issue_shift;
 
-  logic shift_r;
-  logic copy_r;
-  logic [SLOT_W-1:0] copy_row_r;
-  logic [PE_W:0] copy_count_r;
+  // Commands to each group
+  logic [NUM_GROUPS-1:0] shift_r;
+  logic [NUM_GROUPS-1:0] copy_r;
+  logic [SLOT_W-1:0] copy_row_r[NUM_GROUPS];
+  logic [GROUP_COUNT_W-1:0] copy_count_r[NUM_GROUPS];
+  logic [NUM_GROUPS-1:0] copy_last_r;
   logic copy_last_row_r;
   logic apply_r;  // a command reaches the chain in this clock
   logic apply_copy_r;
@@ -80,6 +86,11 @@ module skr_match_array
   end
 
   // GROUPS
+  // The broadcast and the store writes run from group to group. Each group
+  // finishes a pass a clock after the group before it. The chain commands
+  // reach every group in the same clock.
+  assign group_bcast[0] = bcast_r;
+  assign group_store_wr[0] = store_wr_r;
   assign group_chain_valid[NUM_GROUPS] = 1'b0;
   assign group_chain[NUM_GROUPS] = '0;
 
@@ -89,23 +100,27 @@ module skr_match_array
         .FIRST_PE (group * GROUP_PE),
         .NUM_SLOTS(NUM_SLOTS)
     ) u_group (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_flush        (i_flush),
-        .i_bcast        (bcast_r),
-        .i_store_wr     (store_wr_r),
-        .o_done         (group_done[group]),
-        .i_shift        (shift_r),
-        .i_copy         (copy_r),
-        .i_copy_row     (copy_row_r),
-        .i_copy_count   (copy_count_r),
-        .i_copy_last_row(copy_last_row_r),
-        .i_chain_valid  (group_chain_valid[group+1]),
-        .i_chain        (group_chain[group+1]),
-        .o_chain_valid  (group_chain_valid[group]),
-        .o_chain        (group_chain[group])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_flush      (i_flush),
+        .i_bcast      (group_bcast[group]),
+        .i_store_wr   (group_store_wr[group]),
+        .o_bcast      (group_bcast[group+1]),
+        .o_store_wr   (group_store_wr[group+1]),
+        .o_done       (group_done[group]),
+        .i_shift      (shift_r[group]),
+        .i_copy       (copy_r[group]),
+        .i_copy_row   (copy_row_r[group]),
+        .i_copy_count (copy_count_r[group]),
+        .i_copy_last  (copy_last_r[group]),
+        .i_chain_valid(group_chain_valid[group+1]),
+        .i_chain      (group_chain[group+1]),
+        .o_chain_valid(group_chain_valid[group]),
+        .o_chain      (group_chain[group])
     );
   end
+
+  assign unused_tail = ^{group_bcast[NUM_GROUPS], group_store_wr[NUM_GROUPS]};
 
   // PASS
   always_ff @(posedge i_clk) begin
@@ -117,14 +132,14 @@ module skr_match_array
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) pass_done_r <= 1'b0;
-    else pass_done_r <= &group_done;
+    else pass_done_r <= group_done[NUM_GROUPS-1];
   end
 
   // DRAIN CONTROL
   // A command is issued only while the queue has room for every result that
   // the commands in flight and this one can push. A copy also pushes the
   // result at the chain's head, so it follows the previous row at once.
-  assign room = 32'(queue_count) + 32'(out_valid_r) + 32'(shift_r || copy_r) + 32'(apply_r) <
+  assign room = 32'(queue_count) + 32'(out_valid_r) + 32'(shift_r[0] || copy_r[0]) + 32'(apply_r) <
       QUEUE_DEPTH;
   assign issue_copy = (rows_left_r != '0) && (chain_left_r <= CHAIN_LEFT_W'(1)) && room;
   assign issue_shift = !issue_copy && (chain_left_r != '0) && room;
@@ -152,29 +167,47 @@ module skr_match_array
     end
   end
 
+  // A group shifts only while entries are still to pass through it, and
+  // copies only a row that holds results for it. It is empty otherwise, and
+  // its registers then hold still.
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_command
+    localparam int unsigned FIRST = group * GROUP_PE;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        shift_r[group] <= 1'b0;
+        copy_r[group]  <= 1'b0;
+      end else begin
+        shift_r[group] <= issue_shift && (32'(chain_left_r) > FIRST);
+        copy_r[group]  <= issue_copy && (32'(row_count) > FIRST);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (issue_copy && 32'(row_count) > FIRST) begin
+        copy_row_r[group] <= row_r;
+        copy_count_r[group] <= (32'(row_count) >= FIRST + GROUP_PE) ? GROUP_COUNT_W'(GROUP_PE) :
+            GROUP_COUNT_W'(32'(row_count) - FIRST);
+        copy_last_r[group] <= (rows_left_r == ROWS_W'(1)) && (32'(row_count) <= FIRST + GROUP_PE);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_copy) copy_last_row_r <= (rows_left_r == ROWS_W'(1));
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      shift_r          <= 1'b0;
-      copy_r           <= 1'b0;
       apply_r          <= 1'b0;
       apply_copy_r     <= 1'b0;
       apply_last_row_r <= 1'b0;
       taken_r          <= 1'b0;
     end else begin
-      shift_r          <= issue_shift;
-      copy_r           <= issue_copy;
-      apply_r          <= shift_r || copy_r;
-      apply_copy_r     <= copy_r;
-      apply_last_row_r <= copy_r && copy_last_row_r;
+      apply_r          <= shift_r[0] || copy_r[0];
+      apply_copy_r     <= copy_r[0];
+      apply_last_row_r <= copy_r[0] && copy_last_row_r;
       taken_r          <= apply_last_row_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue_copy) begin
-      copy_row_r      <= row_r;
-      copy_count_r    <= row_count;
-      copy_last_row_r <= (rows_left_r == ROWS_W'(1));
     end
   end
 
@@ -249,16 +282,20 @@ module skr_match_array
 
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(queue_count) + 32'(out_valid_r) + 32'(shift_r || copy_r) + 32'(apply_r) <= QUEUE_DEPTH)
+      32'(queue_count) + 32'(out_valid_r) + 32'(shift_r[0] || copy_r[0]) + 32'(apply_r) <= QUEUE_DEPTH)
   else $error("skr_match_array: drain queue may overflow");
 
   a_queue_never_full_on_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !queue_full)
   else $error("skr_match_array: drain queue overflow");
 
-  a_groups_done_together :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (group_done == '0) || (&group_done))
-  else $error("skr_match_array: groups finished the pass apart");
+  for (genvar group = 1; group < NUM_GROUPS; group++) begin : g_done_in_turn
+    a_done_in_turn :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) group_done[group] |-> $past(
+        group_done[group-1]
+    ))
+    else $error("skr_match_array: group %0d finished the pass out of turn", group);
+  end
 
   a_done_with_rows_copied :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_done_r |-> rows_left_r == '0)
@@ -270,7 +307,7 @@ module skr_match_array
 
   a_beat_after_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      bcast_r.valid |-> rows_left_r == '0 && !copy_r && !apply_copy_r)
+      bcast_r.valid |-> rows_left_r == '0 && !copy_r[0] && !apply_copy_r)
   else $error("skr_match_array: broadcast beat while slot rows wait for their copy");
 
   a_drain_held :

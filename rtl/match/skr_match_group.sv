@@ -2,48 +2,42 @@
 module skr_match_group
   import skr_match_pkg::*;
 #(
-    parameter int unsigned NUM_PE    = 8,  // PEs of this group
-    parameter int unsigned FIRST_PE  = 0,  // array index of the group's PE 0
-    parameter int unsigned NUM_SLOTS = 8
+    parameter  int unsigned NUM_PE    = 8,                  // PEs of this group
+    parameter  int unsigned FIRST_PE  = 0,                  // array index of the group's PE 0
+    parameter  int unsigned NUM_SLOTS = 8,
+    localparam int unsigned COUNT_W   = $clog2(NUM_PE + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_flush,
 
-    // BROADCAST TREE
+    // BROADCAST CHAIN
     input  bcast_t    i_bcast,
     input  store_wr_t i_store_wr,
-    output logic      o_done,      // the pass's last update is applied
+    output bcast_t    o_bcast,     // to the next group, a clock later
+    output store_wr_t o_store_wr,
+    output logic      o_done,      // the pass's last update is applied here
 
     // DRAIN CHAIN
-    input  logic                i_shift,
-    input  logic                i_copy,
-    input  logic   [SLOT_W-1:0] i_copy_row,
-    input  logic   [    PE_W:0] i_copy_count,     // valid results of the row
-    input  logic                i_copy_last_row,
-    input  logic                i_chain_valid,    // from the next group
-    input  drain_t              i_chain,
-    output logic                o_chain_valid,    // head of the group
-    output drain_t              o_chain
+    input  logic                 i_shift,
+    input  logic                 i_copy,
+    input  logic   [ SLOT_W-1:0] i_copy_row,
+    input  logic   [COUNT_W-1:0] i_copy_count,   // valid results of the row in this group
+    input  logic                 i_copy_last,    // the pass's last result is in this group
+    input  logic                 i_chain_valid,  // from the next group
+    input  drain_t               i_chain,
+    output logic                 o_chain_valid,  // head of the group
+    output drain_t               o_chain
 );
 
   localparam int unsigned NUM_PAIRS = NUM_PE / 2;
   localparam int unsigned FIRST_PAIR = FIRST_PE / 2;
   localparam int unsigned STORE_WORDS = NUM_SLOTS * DESC_BEATS;
   localparam int unsigned WORD_ADDR_W = $clog2(STORE_WORDS);
+  localparam logic [BEAT_INDEX_W-1:0] LAST_BEAT = BEAT_INDEX_W'(DESC_BEATS - 1);
 
-  // Broadcast and store write after the group register
-  logic beat_valid_r;
-  beat_t map_r;
-  entry_index_t entry_r;
-  logic [SLOT_W-1:0] slot_r;
-  logic [BEAT_INDEX_W-1:0] beat_r;
-  logic first_r;
-  logic last_r;
-  logic write_valid_r;
-  logic [PAIR_W-1:0] write_pair_r;
-  logic [WORD_ADDR_W-1:0] write_addr_r;
-  logic [STORE_WORD_W-1:0] write_data_r;
+  bcast_t bcast_r;
+  store_wr_t store_wr_r;
   logic [WORD_ADDR_W-1:0] read_addr;
 
   // Map beat delayed to meet the read data
@@ -61,8 +55,8 @@ module skr_match_group
   logic shift_r;
   logic copy_r;
   logic [SLOT_W-1:0] copy_row_r;
-  logic [PE_W:0] copy_count_r;
-  logic copy_last_row_r;
+  logic [COUNT_W-1:0] copy_count_r;
+  logic copy_last_r;
 
   beat_t query[NUM_PE];
   logic [NUM_PE-1:0] pe_done;
@@ -70,69 +64,69 @@ module skr_match_group
   logic [NUM_PE:0] chain_valid;
   drain_t chain[NUM_PE+1];
 
-  logic unused_inputs;
-
   // GROUP REGISTER
+  // Each group takes the broadcast and the store writes from the group before
+  // it, so that every group holds a different clock of the stream and no
+  // register serves two groups.
+  always_ff @(posedge i_clk) begin
+    bcast_r    <= i_bcast;
+    store_wr_r <= i_store_wr;
+    if (!i_rst_n || i_flush) begin
+      bcast_r.valid    <= 1'b0;
+      store_wr_r.valid <= 1'b0;
+    end
+  end
+
+  assign o_bcast = bcast_r;
+  assign o_store_wr = store_wr_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      beat_valid_r  <= 1'b0;
-      write_valid_r <= 1'b0;
-      shift_r       <= 1'b0;
-      copy_r        <= 1'b0;
+      shift_r <= 1'b0;
+      copy_r  <= 1'b0;
     end else begin
-      beat_valid_r  <= i_bcast.valid;
-      write_valid_r <= i_store_wr.valid;
-      shift_r       <= i_shift;
-      copy_r        <= i_copy;
+      shift_r <= i_shift;
+      copy_r  <= i_copy;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    map_r           <= i_bcast.data;
-    entry_r         <= i_bcast.entry;
-    slot_r          <= i_bcast.slot;
-    beat_r          <= i_bcast.beat;
-    first_r         <= i_bcast.first;
-    last_r          <= i_bcast.last;
-    write_pair_r    <= i_store_wr.pair;
-    write_addr_r    <= WORD_ADDR_W'(i_store_wr.addr);
-    write_data_r    <= i_store_wr.data;
-    copy_row_r      <= i_copy_row;
-    copy_count_r    <= i_copy_count;
-    copy_last_row_r <= i_copy_last_row;
+    if (i_copy) begin
+      copy_row_r   <= i_copy_row;
+      copy_count_r <= i_copy_count;
+      copy_last_r  <= i_copy_last;
+    end
   end
-
-  assign unused_inputs = ^{i_bcast.rows, i_bcast.queries, i_store_wr.addr};
 
   // READ ALIGNMENT
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) read_valid_r <= 1'b0;
-    else read_valid_r <= beat_valid_r;
+    else read_valid_r <= bcast_r.valid;
   end
 
   always_ff @(posedge i_clk) begin
-    read_map_r   <= map_r;
-    read_start_r <= (beat_r == '0);
-    read_end_r   <= (beat_r == BEAT_INDEX_W'(DESC_BEATS - 1));
+    read_map_r   <= bcast_r.data;
+    read_start_r <= (bcast_r.beat == '0);
+    read_end_r   <= (bcast_r.beat == LAST_BEAT);
   end
 
   always_ff @(posedge i_clk) begin
-    if (beat_valid_r && beat_r == BEAT_INDEX_W'(DESC_BEATS - 1)) begin
-      hold_entry_r <= entry_r;
-      hold_slot_r  <= slot_r;
-      hold_first_r <= first_r;
-      hold_last_r  <= last_r;
+    if (bcast_r.valid && bcast_r.beat == LAST_BEAT) begin
+      hold_entry_r <= bcast_r.entry;
+      hold_slot_r  <= bcast_r.slot;
+      hold_first_r <= bcast_r.first;
+      hold_last_r  <= bcast_r.last;
     end
   end
 
-  assign read_addr = WORD_ADDR_W'({slot_r, beat_r});
+  assign read_addr = WORD_ADDR_W'({bcast_r.slot, bcast_r.beat});
 
   // PAIR STORES
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
     logic write_hit;
     logic [STORE_WORD_W-1:0] read_data;
 
-    assign write_hit = write_valid_r && (write_pair_r == PAIR_W'(FIRST_PAIR + pair));
+    assign write_hit = store_wr_r.valid && (store_wr_r.pair == PAIR_W'(FIRST_PAIR + pair));
 
     skr_ram_sp #(
         .DEPTH(STORE_WORDS),
@@ -140,10 +134,10 @@ module skr_match_group
     ) u_store (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_en   (beat_valid_r || write_hit),
+        .i_en   (bcast_r.valid || write_hit),
         .i_we   (write_hit),
-        .i_addr (write_hit ? write_addr_r : read_addr),
-        .i_wdata(write_data_r),
+        .i_addr (write_hit ? WORD_ADDR_W'(store_wr_r.addr) : read_addr),
+        .i_wdata(store_wr_r.data),
         .o_rdata(read_data)
     );
 
@@ -159,8 +153,8 @@ module skr_match_group
     logic copy_valid;
     logic copy_last;
 
-    assign copy_valid = (FIRST_PE + pe) < 32'(copy_count_r);
-    assign copy_last  = copy_last_row_r && (FIRST_PE + pe + 1 == 32'(copy_count_r));
+    assign copy_valid = pe < 32'(copy_count_r);
+    assign copy_last  = copy_last_r && (pe + 1 == 32'(copy_count_r));
 
     skr_match_pe #(
         .NUM_SLOTS(NUM_SLOTS)
@@ -194,7 +188,8 @@ module skr_match_group
   assign o_chain = chain[0];
 
   // PASS DONE
-  // Every PE runs the same schedule, so their done pulses coincide.
+  // The PEs of a group see the same clock of the stream, so their done pulses
+  // coincide.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) done_r <= 1'b0;
     else done_r <= &pe_done;
@@ -210,7 +205,7 @@ module skr_match_group
   end
 
   a_write_apart_from_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(beat_valid_r && write_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bcast_r.valid && store_wr_r.valid))
   else $error("skr_match_group: store write and broadcast beat in one clock");
 
   a_done_together :
@@ -218,8 +213,13 @@ module skr_match_group
   else $error("skr_match_group: PEs finished the pass apart");
 
   a_slot_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r |-> 32'(slot_r) < NUM_SLOTS)
-  else $error("skr_match_group: beat for slot %0d", slot_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bcast_r.valid |-> 32'(bcast_r.slot) < NUM_SLOTS)
+  else $error("skr_match_group: beat for slot %0d", bcast_r.slot);
+
+  a_copy_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      copy_r |-> 32'(copy_count_r) <= NUM_PE && (!copy_last_r || copy_count_r != '0))
+  else $error("skr_match_group: copy of %0d results", copy_count_r);
 `endif
 
 endmodule
