@@ -332,17 +332,19 @@ module skr_match_regs
   assign o_irq = |(int_status_r & int_enable_r);
 
   // COUNTERS
-  // Events are registered before the add. The job ends a few clocks after
-  // its last event, so every counter is final when DONE reads 1.
+  // Events of the other units are registered before the add. Their last one
+  // comes several clocks before the job ends, while the busy clocks come
+  // from a flop of this file and are added at once, so every counter is
+  // final from the first clock after the end.
   logic [NUM_COUNTERS-1:0][INC_W-1:0] count_inc_r;
   logic [NUM_COUNTERS-1:0][INC_W-1:0] count_inc;
+  logic [NUM_COUNTERS-1:0][INC_W-1:0] count_add;
 
   always_comb begin
     count_inc = '0;
     count_inc[CNT_RESULTS] = INC_W'(i_cnt_results);
     count_inc[CNT_PASSED] = INC_W'(i_cnt_passed);
     count_inc[CNT_PASSES] = INC_W'(i_cnt_pass);
-    count_inc[CNT_BUSY_CLOCKS] = INC_W'(running_r);
     count_inc[CNT_RUN_CLOCKS] = INC_W'(i_cnt_run);
     count_inc[CNT_ARRAY_BEATS] = INC_W'(i_cnt_beat);
   end
@@ -350,6 +352,11 @@ module skr_match_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) count_inc_r <= '0;
     else count_inc_r <= count_inc;
+  end
+
+  always_comb begin
+    count_add = count_inc_r;
+    count_add[CNT_BUSY_CLOCKS] = INC_W'(running_r);
   end
 
   // Each counter adds in two halves. The high half keeps its successor in a
@@ -370,7 +377,7 @@ module skr_match_regs
     logic [HALF_W-1:0] high_next_r;  // high_r + 1
     logic [  HALF_W:0] low_sum;
 
-    assign low_sum = {1'b0, low_r} + (HALF_W + 1)'(count_inc_r[index]);
+    assign low_sum = {1'b0, low_r} + (HALF_W + 1)'(count_add[index]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || count_clear) begin
