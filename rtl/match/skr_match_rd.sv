@@ -89,7 +89,16 @@ module skr_match_rd
   // LOAD ADDRESS
   // The pass's first query is at Q_BASE + first_query x Q_STRIDE. The multiply
   // takes three stages, as four 16 x 4 partial products summed in pairs, and each
-  // half of the 40-bit add takes one more.
+  // half of the 40-bit add takes one more. A partial product is written as adds of
+  // shifted copies, which synthesis builds with fast adders, where it would build a
+  // multiply with a ripple final adder.
+  function automatic logic [PARTIAL_W-1:0] times_digit(input query_index_t value,
+                                                       input logic [DIGIT_W-1:0] digit);
+    logic [DIGIT_W-1:0][PARTIAL_W-1:0] shifted;
+    for (int k = 0; k < DIGIT_W; k++) shifted[k] = digit[k] ? PARTIAL_W'(value) << k : '0;
+    return (shifted[0] + shifted[1]) + (shifted[2] + shifted[3]);
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */
   pass_t load_pass_r;  // U and the last-pass flag are not needed here
   /* verilator lint_on UNUSEDSIGNAL */
@@ -116,8 +125,7 @@ module skr_match_rd
     end
     if (load_step_r[0]) begin
       for (int d = 0; d < NUM_PARTIALS; d++) begin
-        partial_r[d] <= PARTIAL_W'(load_pass_r.first_query) *
-            PARTIAL_W'(stride_r[d*DIGIT_W+:DIGIT_W]);
+        partial_r[d] <= times_digit(load_pass_r.first_query, stride_r[d*DIGIT_W+:DIGIT_W]);
       end
     end
     if (load_step_r[1]) begin
@@ -216,18 +224,37 @@ module skr_match_rd
     logic                  [SWEEP_BEATS_W-1:0] left_r;
     logic                  [       LEFT_W-1:0] left_sat;
     skr_pkg::burst_beats_t                     len;
+    skr_pkg::burst_beats_t                     len_r;  // the burst at the cursor
+    logic                                      ends_r;  // and it ends the span
+    logic                                      len_ready_r;
     logic                  [    PAGE_BEAT_W:0] beat_sum;
     logic                                      form;
     logic                                      valid_r;
     beat_addr_t                                addr_r;
-    skr_pkg::burst_beats_t                     len_r;
+    skr_pkg::burst_beats_t                     cand_len_r;
     logic                                      last_r;
 
+    // The burst at the cursor is cut a clock after the cursor moves, so the cut
+    // and the subtraction that moves the cursor fall in different clocks. A burst
+    // is formed only into an empty candidate register, so that ARREADY and the
+    // stop never reach the cursor, and the candidate is taken a clock later at the
+    // earliest, by which time the cut has caught up. A source forms a burst every
+    // other clock at most, far more than a load or a sweep needs.
     assign left_sat = (left_r >= SWEEP_BEATS_W'(AXI_MAX_BEATS)) ? LEFT_W'(AXI_MAX_BEATS) :
         LEFT_W'(left_r);
     assign len = skr_pkg::burst_beats(beat_r, left_sat);
-    assign beat_sum = {1'b0, beat_r} + (PAGE_BEAT_W + 1)'(len);
-    assign form = (left_r != '0) && (!valid_r || cur_take[s]);
+    assign beat_sum = {1'b0, beat_r} + (PAGE_BEAT_W + 1)'(len_r);
+    assign form = len_ready_r && (left_r != '0) && !valid_r;
+
+    always_ff @(posedge i_clk) begin
+      len_r  <= len;
+      ends_r <= (left_r == SWEEP_BEATS_W'(len));
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) len_ready_r <= 1'b0;
+      else len_ready_r <= !cur_load[s];
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_flush) begin
@@ -235,7 +262,7 @@ module skr_match_rd
       end else if (cur_load[s]) begin
         left_r <= cur_load_beats[s];
       end else if (form) begin
-        left_r <= left_r - SWEEP_BEATS_W'(len);
+        left_r <= left_r - SWEEP_BEATS_W'(len_r);
       end
     end
 
@@ -257,18 +284,23 @@ module skr_match_rd
     always_ff @(posedge i_clk) begin
       if (form) begin
         addr_r <= {page_r, beat_r};
-        len_r  <= len;
-        last_r <= (left_r == SWEEP_BEATS_W'(len));
+        cand_len_r <= len_r;
+        last_r <= ends_r;
       end
     end
 
     assign cur_empty[s]  = (left_r == '0);
     assign cand_valid[s] = valid_r;
     assign cand_addr[s]  = addr_r;
-    assign cand_len[s]   = len_r;
+    assign cand_len[s]   = cand_len_r;
     assign cand_last[s]  = last_r;
 
 `ifndef SYNTHESIS
+    a_cut_current :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        form |-> (len_r == len) && (ends_r == (left_r == SWEEP_BEATS_W'(len))))
+    else $error("skr_match_rd: burst formed from a stale cut");
+
     a_load_when_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) cur_load[s] |-> cur_empty[s])
     else $error("skr_match_rd: span loaded over the last one");
@@ -277,18 +309,20 @@ module skr_match_rd
 
   // MAP CREDITS
   // Credits count free map FIFO entries. A map burst takes all its beats at issue,
-  // and every pop returns one.
+  // and every pop returns one. Both sums are formed ahead of the issue, which
+  // comes late in the clock and only picks one.
   logic [CREDIT_W-1:0] credits_r;
+  logic [CREDIT_W-1:0] credits_kept;
+  logic [CREDIT_W-1:0] credits_spent;
   logic                m_fits;
 
   assign m_fits = cand_valid[SRC_MAP] && (credits_r >= CREDIT_W'(cand_len[SRC_MAP]));
+  assign credits_kept = credits_r + CREDIT_W'(i_map_pop);
+  assign credits_spent = credits_kept - CREDIT_W'(cand_len[SRC_MAP]);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      credits_r <= CREDIT_W'(MAP_FIFO_BEATS);
-    end else begin
-      credits_r <= credits_r - (m_take ? CREDIT_W'(cand_len[SRC_MAP]) : '0) + CREDIT_W'(i_map_pop);
-    end
+    if (!i_rst_n || i_flush) credits_r <= CREDIT_W'(MAP_FIFO_BEATS);
+    else credits_r <= m_take ? credits_spent : credits_kept;
   end
 
   // ARBITER
