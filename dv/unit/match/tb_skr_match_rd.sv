@@ -883,6 +883,18 @@ module tb_skr_match_rd;
     p.first_pass = 126;
     run_job(p);
 
+    // The last passes of the same job in a 2 x 1 build, whose pass index takes
+    // every bit, with a failing last burst of the first sweep run.
+    p = directed_plan("tail of the largest job of two queries a pass", 65535, 2, 128, 10,
+                      MAP_REGION + 16 * 9, 2);
+    p.first_pass = 32765;
+    p.err_sweep_end = 1'b1;
+    run_job(p);
+    if (err_pass_last != 32765) begin
+      $error("tb_skr_match_rd: the sweep-end error did not fail pass 32,765");
+      failed++;
+    end
+
     for (int i = 1; i <= jobs_wanted; i++) run_job(random_plan(i));
 
     // Errors and stops of every kind once more, and a reset in mid-job
