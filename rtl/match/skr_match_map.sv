@@ -199,22 +199,28 @@ module skr_match_map
   assign o_bcast = bcast_r;
 
   // EVENTS
+  // The run phase counts from the clock of the run's first beat on the broadcast to
+  // the clock of its last, and the events go out in step with the broadcast.
   logic map_pop_r;
   logic run_done_r;
   logic cnt_run_r;
   logic cnt_beat_r;
+  logic run_started_r;  // the run's first beat has been issued
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      map_pop_r  <= 1'b0;
+      map_pop_r <= 1'b0;
       run_done_r <= 1'b0;
-      cnt_run_r  <= 1'b0;
+      cnt_run_r <= 1'b0;
       cnt_beat_r <= 1'b0;
+      run_started_r <= 1'b0;
     end else begin
       map_pop_r  <= pop;
       run_done_r <= bcast_r.valid && bcast_r.last;
-      cnt_run_r  <= (i_run_start || run_active_r) && !halt;
+      cnt_run_r  <= issue || (run_started_r && run_active_r && !halt);
       cnt_beat_r <= issue;
+      if (i_run_start) run_started_r <= 1'b0;
+      else if (issue) run_started_r <= 1'b1;
     end
   end
 
