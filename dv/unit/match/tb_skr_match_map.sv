@@ -226,7 +226,18 @@ module tb_skr_match_map;
       halted_at = now;
       wait_clocks(20);
       if (done_at >= 0 && beats_seen != expect_beats) fail("run done after a halt");
-      if (run_clocks > now - start) fail("run clocks counted after the halt");
+      // Counting stops with the halt, or earlier with the run's last beat.
+      begin
+        int end_at;
+        end_at = (beats_seen == expect_beats) ? last_bcast_at : halted_at;
+        if (run_clocks != ((beats_seen == 0) ? 0 : end_at - first_bcast_at + 1))
+          fail($sformatf(
+               "%0d run clocks counted up to a halt at %0d, first beat at %0d",
+               run_clocks,
+               halted_at,
+               first_bcast_at
+               ));
+      end
       return;
     end
 
@@ -237,10 +248,13 @@ module tb_skr_match_map;
       fail($sformatf("pass %0d broadcast %0d beats, expected %0d", pass, beats_seen, expect_beats));
     if (cnt_beats != beats_seen)
       fail($sformatf("%0d beats counted, %0d broadcast", cnt_beats, beats_seen));
-    // The run lasts from the clock after its start to the clock of its last beat.
-    if (run_clocks != last_bcast_at - run_start_at)
+    // The run phase lasts from the clock of the first beat to the clock of the last.
+    if (run_clocks != last_bcast_at - first_bcast_at + 1)
       fail($sformatf(
-           "%0d run clocks counted, the run lasted %0d", run_clocks, last_bcast_at - run_start_at));
+           "%0d run clocks counted, the run lasted %0d",
+           run_clocks,
+           last_bcast_at - first_bcast_at + 1
+           ));
     if (expect_full_rate && bubbles != 0)
       fail($sformatf("%0d bubbles in a pass of one slot row with the FIFO never empty", bubbles));
     if (expect_full_rate) begin
