@@ -180,7 +180,7 @@ module skr_match_rd
             (AXI_ADDR_W - BASE_SPLIT)'(first_low_r[BASE_SPLIT]),
         first_low_r[BASE_SPLIT-1:0]
       };
-    end else if (!seg_ready_r) begin
+    end else if (!seg_ready_r && (segs_left_r != '0)) begin
       seg_addr_r <= {
         seg_addr_r[AXI_ADDR_W-1:STRIDE_W] + (AXI_ADDR_W - STRIDE_W)'(step_low_r[STRIDE_W]),
         step_low_r[STRIDE_W-1:0]
