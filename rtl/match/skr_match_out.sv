@@ -578,6 +578,12 @@ module skr_match_out
     end
   end
 
+  a_ratio_table_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r |-> (ratio_r == i_job.ratio) &&
+      (ratio_table_r[DIGIT_VALUES-1] == PART_W'(DIGIT_VALUES - 1) * PART_W'(ratio_r)))
+  else $error("skr_match_out: result taken before the ratio table was built for the job");
+
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_wait |=> $stable(aw_word))
   else $error("skr_match_out: AW changed before it was accepted");
