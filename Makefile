@@ -13,6 +13,7 @@ help:
 	@echo "make coverage         line, branch and cover point figures of the Verilator runs"
 	@echo "make perf             filter bank, keypoint and merge figures on 1024x256 passes"
 	@echo "make synth-unit       synthesis and timing of the filter bank and detector"
+	@echo "make synth-match      synthesis and timing of the whole matcher, 64 x 8"
 	@echo "make gate             netlist of make synth: one frame test, and reset from unknown state"
 	@echo "make mutants          one-line RTL faults against their tests"
 	@echo "make check-scales     model scale images against SciPy"
@@ -35,6 +36,8 @@ include dv/unit/seq/seq.mk
 include dv/unit/window/window.mk
 include dv/unit/select/select.mk
 include dv/unit/merge/merge.mk
+include dv/unit/match/match_unit.mk
+include dv/unit/match/array_smoke.mk
 include dv/dv.mk
 include dv/gate/gate.mk
 include dv/coverage/coverage.mk
@@ -46,6 +49,11 @@ include dv/mutants/mutants.mk
 UNIT_TEST_TARGETS := test-fetch test-filter test-detect test-arith test-recip test-refine test-orient \
   test-desc test-seq test-window test-select test-merge
 TEST_TARGETS := $(UNIT_TEST_TARGETS) test-top test-top-verilator
+
+# The matcher's unit benches.
+MATCH_UNIT_TESTS := test-match-rd test-match-qload test-match-map test-match-out test-match-array-smoke
+UNIT_TEST_TARGETS += $(MATCH_UNIT_TESTS)
+TEST_TARGETS += $(MATCH_UNIT_TESTS)
 
 test: $(TOP_VERILATOR_BUILDS) $(TEST_TARGETS)
 
