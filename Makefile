@@ -37,6 +37,7 @@ include dv/unit/window/window.mk
 include dv/unit/select/select.mk
 include dv/unit/merge/merge.mk
 include dv/dv.mk
+include dv/match/match.mk
 include dv/gate/gate.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
@@ -46,7 +47,8 @@ include dv/mutants/mutants.mk
 # Each unit target runs its testbench in the simulator (UNIT-sim) and in Verilator (UNIT-verilator).
 UNIT_TEST_TARGETS := test-fetch test-filter test-detect test-arith test-recip test-refine test-orient \
   test-desc test-seq test-window test-select test-merge
-TEST_TARGETS := $(UNIT_TEST_TARGETS) test-top test-top-verilator
+TEST_TARGETS := $(UNIT_TEST_TARGETS) test-top test-top-verilator check-match-model test-match \
+  test-match-verilator
 
 test: $(TEST_TARGETS)
 
