@@ -1,5 +1,6 @@
 module tb_skr_sift;
   import skr_pkg::*;
+  import skr_tb_base_pkg::*;
   import skr_tb_pkg::*;
 
   parameter bit DESC_EN = 1;

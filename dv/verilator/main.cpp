@@ -1,7 +1,12 @@
 #include <memory>
 #include <string>
 
+// Another testbench includes this file with its own top.
+#ifndef TB_CLASS
+#define TB_CLASS Vtb_skr_sift
+#define TB_NAME "tb_skr_sift"
 #include "Vtb_skr_sift.h"
+#endif
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -10,7 +15,7 @@
 int main(int argc, char **argv) {
   const std::unique_ptr<VerilatedContext> context{new VerilatedContext};
   context->commandArgs(argc, argv);
-  const std::unique_ptr<Vtb_skr_sift> top{new Vtb_skr_sift{context.get(), "tb_skr_sift"}};
+  const std::unique_ptr<TB_CLASS> top{new TB_CLASS{context.get(), TB_NAME}};
 
   while (!context->gotFinish()) {
     top->eval();
