@@ -1,6 +1,6 @@
 module skr_tb_axi_mem
   import skr_pkg::*;
-  import skr_tb_pkg::*;
+  import skr_tb_base_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -52,6 +52,7 @@ module skr_tb_axi_mem
   int unsigned read_error_burst = 0;  // error on the n-th read burst, 1 first
   longint read_error_low = 0;  // error on any read burst touching [low, high)
   longint read_error_high = 0;
+  int unsigned read_error_touch = 0;  // only the n-th burst touching the range, 1 first, 0 every one
   logic [1:0] read_error_resp = AXI_RESP_SLVERR;
   bit read_error_bad_id = 0;  // answer with a nonzero RID instead of an error code
   int unsigned write_error_burst = 0;
@@ -74,6 +75,7 @@ module skr_tb_axi_mem
   longint first_ar_cycle = -1;
   longint last_r_cycle = -1;
   int unsigned read_errors_sent = 0;
+  int unsigned read_range_touches = 0;
   int unsigned write_errors_sent = 0;
   int unsigned responses_sent = 0;
   longint read_latency_sum = 0;
@@ -108,6 +110,7 @@ module skr_tb_axi_mem
     responses_sent = 0;
     read_latency_sum = 0;
     read_latency_picks = 0;
+    read_range_touches = 0;
   endfunction
 
   function automatic real mean_read_latency();
@@ -119,6 +122,7 @@ module skr_tb_axi_mem
     int unsigned words[4];
     logic [AXI_DATA_W-1:0] data;
     bit held;
+    bit hit;
 
     cycle++;
     if (!i_rst_n) begin
@@ -147,9 +151,10 @@ module skr_tb_axi_mem
         burst.resp = AXI_RESP_OKAY;
         read_latency_sum += burst.due - cycle;
         read_latency_picks++;
-        if (read_bursts == read_error_burst || touches(
-                burst.addr, burst.len, read_error_low, read_error_high
-            )) begin
+        hit = touches(burst.addr, burst.len, read_error_low, read_error_high);
+        if (hit) read_range_touches++;
+        if (read_error_touch != 0 && read_range_touches != read_error_touch) hit = 0;
+        if (read_bursts == read_error_burst || hit) begin
           burst.resp = read_error_resp;
           if (read_error_bad_id) burst.id = ~i_arid;
         end
