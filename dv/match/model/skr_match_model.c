@@ -8,7 +8,7 @@
 #define ADDR_MASK (SKR_MATCH_ADDR_END - 1)
 #define EMPTY_DIST UINT32_MAX
 
-/* STATE OF THE LAST RUN */
+/* STATE OF A RUN */
 typedef struct {
   int first;
   int rows;
@@ -19,13 +19,25 @@ typedef struct {
   int beats;
 } burst_t;
 
-static skr_match_job_t last_job;
-static uint8_t *results;
-static int result_count;
-static pass_t *passes;
-static int pass_count;
-static burst_t *bursts;
-static int burst_count;
+typedef struct {
+  skr_match_job_t job;
+  uint8_t *results;
+  int result_count;
+  pass_t *passes;
+  int pass_count;
+  burst_t *bursts;
+  int burst_count;
+} run_t;
+
+/* A testbench keeps a running job and the next one. */
+static run_t runs[SKR_MATCH_RUNS];
+static run_t *run_at(int slot) {
+  if (slot < 0 || slot >= SKR_MATCH_RUNS) {
+    fprintf(stderr, "skr_match_model: no run slot %d\n", slot);
+    exit(2);
+  }
+  return &runs[slot];
+}
 
 static void *grow(void *block, size_t bytes) {
   void *resized = realloc(block, bytes ? bytes : 1);
@@ -83,56 +95,57 @@ static void put_bytes(uint8_t *bytes, uint32_t value, int count) {
 }
 
 /* PASSES AND BURSTS */
-static void plan_passes(const skr_match_job_t *job, int num_pe, int num_slots) {
+static void plan_passes(run_t *run, const skr_match_job_t *job, int num_pe, int num_slots) {
   int pass_queries = num_pe * num_slots;
   int count = (int)job->query_count;
 
-  pass_count = (count + pass_queries - 1) / pass_queries;
-  passes = grow(passes, sizeof(pass_t) * (pass_count + 1));
-  for (int pass = 0; pass < pass_count; pass++) {
+  run->pass_count = (count + pass_queries - 1) / pass_queries;
+  run->passes = grow(run->passes, sizeof(pass_t) * (run->pass_count + 1));
+  for (int pass = 0; pass < run->pass_count; pass++) {
     int first = pass * pass_queries;
     int queries = count - first < pass_queries ? count - first : pass_queries;
-    passes[pass].first = first;
-    passes[pass].rows = (queries + num_pe - 1) / num_pe;
+    run->passes[pass].first = first;
+    run->passes[pass].rows = (queries + num_pe - 1) / num_pe;
   }
-  passes[pass_count].first = count;
-  passes[pass_count].rows = 0;
+  run->passes[run->pass_count].first = count;
+  run->passes[run->pass_count].rows = 0;
 }
 
 /* Each burst starts at the first result not yet written and takes the
    longest run within 16 beats, one 4 KB page and one pass. */
-static void plan_bursts(const skr_match_job_t *job) {
+static void plan_bursts(run_t *run, const skr_match_job_t *job) {
   int next = 0;
   int pass = 0;
 
-  burst_count = 0;
-  bursts = grow(bursts, sizeof(burst_t) * (job->query_count + 1));
+  run->burst_count = 0;
+  run->bursts = grow(run->bursts, sizeof(burst_t) * (job->query_count + 1));
   while (next < (int)job->query_count) {
     uint64_t addr = job->result_base + (uint64_t)next * SKR_MATCH_RESULT_BYTES;
     int page_room = (int)((SKR_MATCH_PAGE_BYTES - addr % SKR_MATCH_PAGE_BYTES) / SKR_MATCH_RESULT_BYTES);
     int beats = SKR_MATCH_MAX_BEATS;
-    while (passes[pass + 1].first <= next) pass++;
+    while (run->passes[pass + 1].first <= next) pass++;
     if (beats > page_room) beats = page_room;
-    if (beats > passes[pass + 1].first - next) beats = passes[pass + 1].first - next;
-    bursts[burst_count].first = next;
-    bursts[burst_count].beats = beats;
-    burst_count++;
+    if (beats > run->passes[pass + 1].first - next) beats = run->passes[pass + 1].first - next;
+    run->bursts[run->burst_count].first = next;
+    run->bursts[run->burst_count].beats = beats;
+    run->burst_count++;
     next += beats;
   }
 }
 
 /* JOB */
-int skr_match_run(const skr_match_job_t *job, int num_pe, int num_slots) {
+int skr_match_run(int slot, const skr_match_job_t *job, int num_pe, int num_slots) {
+  run_t *run = run_at(slot);
   int code = skr_match_check(job);
   int queries = (int)job->query_count;
   int entries = (int)job->map_count;
   uint8_t *map;
   uint8_t query[SKR_MATCH_DESC_BYTES];
 
-  result_count = 0;
-  pass_count = 0;
-  burst_count = 0;
-  last_job = *job;
+  run->result_count = 0;
+  run->pass_count = 0;
+  run->burst_count = 0;
+  run->job = *job;
   if (code != SKR_MATCH_CFG_OK) return code;
   if (num_pe < 1 || num_slots < 1) {
     fprintf(stderr, "skr_match_model: build of %d x %d\n", num_pe, num_slots);
@@ -143,13 +156,13 @@ int skr_match_run(const skr_match_job_t *job, int num_pe, int num_slots) {
   for (int entry = 0; entry < entries; entry++)
     read_descriptor(job->map_base + (uint64_t)entry * SKR_MATCH_DESC_BYTES, map + (size_t)entry * SKR_MATCH_DESC_BYTES);
 
-  results = grow(results, (size_t)queries * SKR_MATCH_RESULT_BYTES);
+  run->results = grow(run->results, (size_t)queries * SKR_MATCH_RESULT_BYTES);
   for (int j = 0; j < queries; j++) {
     uint32_t best_dist = EMPTY_DIST;
     uint32_t second_dist = EMPTY_DIST;
     int best_index = 0;
     int second_index = 0;
-    uint8_t *result = results + (size_t)j * SKR_MATCH_RESULT_BYTES;
+    uint8_t *result = run->results + (size_t)j * SKR_MATCH_RESULT_BYTES;
     int passed;
 
     read_descriptor(job->query_base + (uint64_t)j * job->query_stride, query);
@@ -177,60 +190,68 @@ int skr_match_run(const skr_match_job_t *job, int num_pe, int num_slots) {
   }
   free(map);
 
-  result_count = queries;
-  plan_passes(job, num_pe, num_slots);
-  plan_bursts(job);
+  run->result_count = queries;
+  plan_passes(run, job, num_pe, num_slots);
+  plan_bursts(run, job);
   return code;
 }
 
-/* RESULTS OF THE LAST RUN */
-const uint8_t *skr_match_result(int query) {
-  if (query < 0 || query >= result_count) return NULL;
-  return results + (size_t)query * SKR_MATCH_RESULT_BYTES;
+/* RESULTS OF A RUN */
+const uint8_t *skr_match_result(int slot, int query) {
+  run_t *run = run_at(slot);
+  if (query < 0 || query >= run->result_count) return NULL;
+  return run->results + (size_t)query * SKR_MATCH_RESULT_BYTES;
 }
 
-int skr_match_pass_count(void) { return pass_count; }
+int skr_match_pass_count(int slot) { return run_at(slot)->pass_count; }
 
-int skr_match_pass_first(int pass) {
-  if (pass < 0 || pass > pass_count) return -1;
-  return passes[pass].first;
+int skr_match_pass_first(int slot, int pass) {
+  run_t *run = run_at(slot);
+  if (pass < 0 || pass > run->pass_count) return -1;
+  return run->passes[pass].first;
 }
 
-int skr_match_pass_rows(int pass) {
-  if (pass < 0 || pass >= pass_count) return -1;
-  return passes[pass].rows;
+int skr_match_pass_rows(int slot, int pass) {
+  run_t *run = run_at(slot);
+  if (pass < 0 || pass >= run->pass_count) return -1;
+  return run->passes[pass].rows;
 }
 
-int skr_match_burst_count(void) { return burst_count; }
+int skr_match_burst_count(int slot) { return run_at(slot)->burst_count; }
 
-int skr_match_burst_first(int burst) {
-  if (burst < 0 || burst >= burst_count) return -1;
-  return bursts[burst].first;
+int skr_match_burst_first(int slot, int burst) {
+  run_t *run = run_at(slot);
+  if (burst < 0 || burst >= run->burst_count) return -1;
+  return run->bursts[burst].first;
 }
 
-int skr_match_burst_beats(int burst) {
-  if (burst < 0 || burst >= burst_count) return -1;
-  return bursts[burst].beats;
+int skr_match_burst_beats(int slot, int burst) {
+  run_t *run = run_at(slot);
+  if (burst < 0 || burst >= run->burst_count) return -1;
+  return run->bursts[burst].beats;
 }
 
-int skr_match_passed_before(int count) {
+int skr_match_passed_before(int slot, int count) {
+  run_t *run = run_at(slot);
   int passed = 0;
-  if (count > result_count) count = result_count;
-  for (int query = 0; query < count; query++) passed += results[(size_t)query * SKR_MATCH_RESULT_BYTES + 14] & 1;
+  if (count > run->result_count) count = run->result_count;
+  for (int query = 0; query < count; query++) passed += run->results[(size_t)query * SKR_MATCH_RESULT_BYTES + 14] & 1;
   return passed;
 }
 
-int skr_match_passes_before(int count) {
+int skr_match_passes_before(int slot, int count) {
+  run_t *run = run_at(slot);
   int done = 0;
-  while (done < pass_count && passes[done + 1].first <= count) done++;
+  while (done < run->pass_count && run->passes[done + 1].first <= count) done++;
   return done;
 }
 
-int64_t skr_match_array_beats(int count) {
+int64_t skr_match_array_beats(int slot, int count) {
+  run_t *run = run_at(slot);
   int64_t rows = 0;
-  if (count > pass_count) count = pass_count;
-  for (int pass = 0; pass < count; pass++) rows += passes[pass].rows;
-  return rows * 8 * (int64_t)last_job.map_count;
+  if (count > run->pass_count) count = run->pass_count;
+  for (int pass = 0; pass < count; pass++) rows += run->passes[pass].rows;
+  return rows * 8 * (int64_t)run->job.map_count;
 }
 
 /* Bytes are written one by one, so a file may cross any page. */
@@ -273,27 +294,27 @@ int skr_match_model_check(int64_t query_base, int query_stride, int query_count,
   return skr_match_check(&job);
 }
 
-int skr_match_model_run(int64_t query_base, int query_stride, int query_count, int64_t map_base,
+int skr_match_model_run(int slot, int64_t query_base, int query_stride, int query_count, int64_t map_base,
                         int map_count, int64_t result_base, int ratio, int num_pe, int num_slots) {
   skr_match_job_t job = job_of(query_base, query_stride, query_count, map_base, map_count, result_base, ratio);
-  return skr_match_run(&job, num_pe, num_slots);
+  return skr_match_run(slot, &job, num_pe, num_slots);
 }
 
-int skr_match_model_result_word(int query, int word) {
-  const uint8_t *result = skr_match_result(query);
+int skr_match_model_result_word(int slot, int query, int word) {
+  const uint8_t *result = skr_match_result(slot, query);
   uint32_t value = 0;
   if (!result || word < 0 || word > 3) return -1;
   for (int byte = 3; byte >= 0; byte--) value = value << 8 | result[4 * word + byte];
   return (int)value;
 }
 
-int skr_match_model_pass_count(void) { return skr_match_pass_count(); }
-int skr_match_model_pass_first(int pass) { return skr_match_pass_first(pass); }
-int skr_match_model_pass_rows(int pass) { return skr_match_pass_rows(pass); }
-int skr_match_model_burst_count(void) { return skr_match_burst_count(); }
-int skr_match_model_burst_first(int burst) { return skr_match_burst_first(burst); }
-int skr_match_model_burst_beats(int burst) { return skr_match_burst_beats(burst); }
-int skr_match_model_passed_before(int count) { return skr_match_passed_before(count); }
-int skr_match_model_passes_before(int count) { return skr_match_passes_before(count); }
-int64_t skr_match_model_array_beats(int count) { return skr_match_array_beats(count); }
+int skr_match_model_pass_count(int slot) { return skr_match_pass_count(slot); }
+int skr_match_model_pass_first(int slot, int pass) { return skr_match_pass_first(slot, pass); }
+int skr_match_model_pass_rows(int slot, int pass) { return skr_match_pass_rows(slot, pass); }
+int skr_match_model_burst_count(int slot) { return skr_match_burst_count(slot); }
+int skr_match_model_burst_first(int slot, int burst) { return skr_match_burst_first(slot, burst); }
+int skr_match_model_burst_beats(int slot, int burst) { return skr_match_burst_beats(slot, burst); }
+int skr_match_model_passed_before(int slot, int count) { return skr_match_passed_before(slot, count); }
+int skr_match_model_passes_before(int slot, int count) { return skr_match_passes_before(slot, count); }
+int64_t skr_match_model_array_beats(int slot, int count) { return skr_match_array_beats(slot, count); }
 int64_t skr_match_model_load_file(const char *path, int64_t addr) { return skr_match_load_file(path, addr); }

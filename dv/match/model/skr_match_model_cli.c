@@ -86,7 +86,7 @@ int main(int argc, char **argv) {
   if (path_count != 3 || num_pe < 1 || num_slots < 1) usage();
   if (read_job(paths[0], &job) < 0) return 1;
 
-  code = skr_match_run(&job, num_pe, num_slots);
+  code = skr_match_run(0, &job, num_pe, num_slots);
 
   out = fopen(paths[1], "wb");
   if (!out) {
@@ -95,7 +95,7 @@ int main(int argc, char **argv) {
   }
   if (code == SKR_MATCH_CFG_OK)
     for (uint32_t query = 0; query < job.query_count; query++)
-      fwrite(skr_match_result((int)query), 1, SKR_MATCH_RESULT_BYTES, out);
+      fwrite(skr_match_result(0, (int)query), 1, SKR_MATCH_RESULT_BYTES, out);
   fclose(out);
 
   out = fopen(paths[2], "w");
@@ -106,13 +106,13 @@ int main(int argc, char **argv) {
   fprintf(out, "CFG_CODE %d\n", code);
   if (code == SKR_MATCH_CFG_OK) {
     fprintf(out, "CNT_RESULTS %u\n", job.query_count);
-    fprintf(out, "CNT_PASSED %d\n", skr_match_passed_before((int)job.query_count));
-    fprintf(out, "CNT_PASSES %d\n", skr_match_pass_count());
-    fprintf(out, "CNT_ARRAY_BEATS %lld\n", (long long)skr_match_array_beats(skr_match_pass_count()));
-    for (int pass = 0; pass < skr_match_pass_count(); pass++)
-      fprintf(out, "PASS %d %d\n", skr_match_pass_first(pass), skr_match_pass_rows(pass));
-    for (int burst = 0; burst < skr_match_burst_count(); burst++)
-      fprintf(out, "BURST %d %d\n", skr_match_burst_first(burst), skr_match_burst_beats(burst));
+    fprintf(out, "CNT_PASSED %d\n", skr_match_passed_before(0, (int)job.query_count));
+    fprintf(out, "CNT_PASSES %d\n", skr_match_pass_count(0));
+    fprintf(out, "CNT_ARRAY_BEATS %lld\n", (long long)skr_match_array_beats(0, skr_match_pass_count(0)));
+    for (int pass = 0; pass < skr_match_pass_count(0); pass++)
+      fprintf(out, "PASS %d %d\n", skr_match_pass_first(0, pass), skr_match_pass_rows(0, pass));
+    for (int burst = 0; burst < skr_match_burst_count(0); burst++)
+      fprintf(out, "BURST %d %d\n", skr_match_burst_first(0, burst), skr_match_burst_beats(0, burst));
   }
   fclose(out);
   return 0;
