@@ -74,6 +74,9 @@ module skr_match_tb_axi_check
   int          b_count = 0;
   longint      first_aw_cycle = -1;
   longint      first_map_read_cycle = -1;
+  longint      first_query_read_cycle = -1;
+  longint      half_map_cycle = -1;  // half the map's beats of pass 0 are in
+  longint      second_aw_cycle = -1;
   longint      last_map_beat_cycle = -1;
   int          reads_outstanding = 0;
   int          most_reads_outstanding = 0;
@@ -110,6 +113,9 @@ module skr_match_tb_axi_check
     b_count = 0;
     first_aw_cycle = -1;
     first_map_read_cycle = -1;
+    first_query_read_cycle = -1;
+    half_map_cycle = -1;
+    second_aw_cycle = -1;
     last_map_beat_cycle = -1;
     foreach (writes[key]) if (key >> 16 == slot) writes.delete(key);
   endfunction
@@ -135,6 +141,7 @@ module skr_match_tb_axi_check
     end
     if (lies_in(addr, last, job.query_base, query_end(job))) begin
       query_reads++;
+      if (first_query_read_cycle < 0) first_query_read_cycle = cycle;
       return READ_QUERY;
     end
     if (lies_in(addr, last, job.map_base, map_end(job))) begin
@@ -218,6 +225,7 @@ module skr_match_tb_axi_check
         else if (read_kinds[0] == READ_MAP) begin
           map_beats++;
           last_map_beat_cycle = cycle;
+          if (map_beats == 4 * longint'(job.map_count)) half_map_cycle = cycle;
         end
         if (i_rlast) begin
           reads_outstanding--;
@@ -225,16 +233,12 @@ module skr_match_tb_axi_check
         end
       end
       if (reads_outstanding > most_reads_outstanding) most_reads_outstanding = reads_outstanding;
-      if (reads_outstanding > AXI_MAX_READS)
-        fail($sformatf("%0d read bursts outstanding", reads_outstanding));
 
-      // W never leads AW, so the address of a W beat has been seen.
-      if (i_wvalid && aw_count <= w_bursts && !i_awvalid)
-        fail("WVALID before the AWVALID of its burst");
       if (i_awvalid && i_awready) begin
         address_queue.push_back(note_write(longint'(i_awaddr), int'(i_awlen)));
         if (first_aw_cycle < 0) first_aw_cycle = cycle;
         aw_count++;
+        if (aw_count == 2) second_aw_cycle = cycle;
       end
       if (i_wvalid && i_wready) begin
         beat_queue.push_back('{data: i_wdata, strb: i_wstrb, last: i_wlast});
@@ -256,5 +260,17 @@ module skr_match_tb_axi_check
   end
 
   `include "skr_tb_axi_rules.svh"
+
+  // MATCHER RULES
+  // W never leads AW: the burst of a W beat has raised AWVALID by then.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wvalid |-> aw_count > w_bursts || i_awvalid)
+  else fail("WVALID before the AWVALID of its burst");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reads_outstanding <= AXI_MAX_READS)
+  else fail($sformatf("%0d read bursts outstanding", reads_outstanding));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !windows_on |-> !i_arvalid && !i_awvalid && !i_wvalid)
+  else fail("AXI request with no job running");
 
 endmodule

@@ -69,9 +69,14 @@ task automatic load_set(input string name, input longint offset, output match_jo
   check(file != 0, {"cannot open ", path});
   if (file == 0) finish_run();
   while ($fgets(line, file) > 0) begin
-    int fields = $sscanf(line, "%s %s %s", key, first, second);
-    if (fields <= 0 || key.getc(0) == "#") continue;
-    if (key == "load" && fields == 3) begin
+    // The count that $sscanf returns on a short line differs between
+    // simulators, so the fields are checked instead.
+    key = "";
+    first = "";
+    second = "";
+    void'($sscanf(line, "%s %s %s", key, first, second));
+    if (key.len() == 0 || key.getc(0) == "#") continue;
+    if (key == "load" && second.len() > 0) begin
       longint loaded = skr_match_model_load_file({sets_dir, "/", name, "/", first},
                                                  parse_number(second) + offset);
       check(loaded > 0, {"cannot load ", first, " of ", name});
@@ -313,12 +318,13 @@ task automatic test_sets(input string list);
   end
 endtask
 
+typedef struct {
+  logic [11:0] addr;
+  logic [31:0] mask;
+} field_t;
+
 task automatic test_regs();
   logic [31:0] value;
-  typedef struct {
-    logic [11:0] addr;
-    logic [31:0] mask;
-  } field_t;
   field_t fields[$];
 
   expect_reg(REG_ID, ID_VALUE, '1, "ID");
@@ -589,29 +595,16 @@ endtask
 longint phase_offset[string];
 
 task automatic measure_phases(input match_job_t job, input int slot);
-  longint map_beats_half = 4 * longint'(job.map_count);
-  longint query_read = -1;
-  longint run_seen = -1;
-  longint second_aw = -1;
+  longint query_read;
+  longint run_seen;
+  longint second_aw;
   prepare_again(job, slot);
   write_job(job);
   start_job(job, slot, 0, 1, replay_seed);
-  fork
-    begin
-      wait (u_check.query_reads > 0);
-      query_read = cycle;
-    end
-    begin
-      wait (u_check.map_beats >= map_beats_half);
-      run_seen = cycle;
-    end
-    begin
-      wait (u_check.aw_count >= 2);
-      second_aw = cycle;
-    end
-  join_none
   wait_end();
-  disable fork;
+  query_read = u_check.first_query_read_cycle;
+  run_seen = u_check.half_map_cycle;
+  second_aw = u_check.second_aw_cycle;
   check_end(job, slot, OUTCOME_COMPLETE, int'(job.query_count), 0, "undisturbed job");
   check(query_read > 0 && run_seen > 0 && second_aw > 0 && u_check.first_aw_cycle > 0,
         "a phase of the undisturbed job was not seen");
