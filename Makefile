@@ -36,6 +36,7 @@ include dv/unit/seq/seq.mk
 include dv/unit/window/window.mk
 include dv/unit/select/select.mk
 include dv/unit/merge/merge.mk
+include dv/unit/match/match_unit.mk
 include dv/dv.mk
 include dv/match/match.mk
 include dv/gate/gate.mk
@@ -49,6 +50,11 @@ UNIT_TEST_TARGETS := test-fetch test-filter test-detect test-arith test-recip te
   test-desc test-seq test-window test-select test-merge
 TEST_TARGETS := $(UNIT_TEST_TARGETS) test-top test-top-verilator check-match-model test-match \
   test-match-verilator
+
+# The matcher's unit benches.
+MATCH_UNIT_TESTS := test-match-map test-match-out
+UNIT_TEST_TARGETS += $(MATCH_UNIT_TESTS)
+TEST_TARGETS += $(MATCH_UNIT_TESTS)
 
 test: $(TEST_TARGETS)
 
