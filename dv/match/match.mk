@@ -212,3 +212,8 @@ endef
 $(foreach test,$(MATCH_TESTS) $(MATCH_LONG_TESTS),$(eval $(call match_regress_verilator,$(test))))
 
 match-force:
+
+# A single run can be named by its path below the work tree.
+ifneq ($(patsubst $(ROOT)/%,%,$(MATCH_BUILD)),$(MATCH_BUILD))
+$(patsubst $(ROOT)/%,%,$(MATCH_BUILD))/%.result: $(MATCH_BUILD)/%.result ;
+endif
