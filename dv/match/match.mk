@@ -213,7 +213,9 @@ $(foreach test,$(MATCH_TESTS) $(MATCH_LONG_TESTS),$(eval $(call match_regress_ve
 
 match-force:
 
-# A single run can be named by its path below the work tree.
+# A single run can be named by its path below the work tree, and its result
+# is kept.
+.NOTINTERMEDIATE: $(MATCH_BUILD)/%.result
 ifneq ($(patsubst $(ROOT)/%,%,$(MATCH_BUILD)),$(MATCH_BUILD))
 $(patsubst $(ROOT)/%,%,$(MATCH_BUILD))/%.result: $(MATCH_BUILD)/%.result ;
 endif
