@@ -228,7 +228,7 @@ task automatic check_end(input match_job_t job, input int slot, input int outcom
   // clocks after the START, and count BUSY clocks from there.
   reg_read(REG_CNT_BUSY_CLOCKS, value);
   busy_clocks = value;
-  check(busy_clocks <= end_edge - start_edge && busy_clocks >= end_edge - start_edge - CHECK_CLOCKS_MAX,
+  check(busy_clocks <= end_edge - start_edge && busy_clocks >= end_edge - start_edge - longint'(CHECK_CLOCKS_MAX),
         $sformatf("%0s: CNT_BUSY_CLOCKS %0d for BUSY from edge %0d to edge %0d", what, busy_clocks,
                   start_edge, end_edge));
   reg_read(REG_CNT_RUN_CLOCKS, value);
@@ -287,6 +287,8 @@ task automatic check_end(input match_job_t job, input int slot, input int outcom
     end
   end
   check(1, {what, ": results"});
+  $display("%0s: %0s: outcome %0d, %0d of %0d results, %0d busy clocks, %0d run clocks, %0d beats",
+           test_name, what, outcome, results, job.query_count, busy_clocks, run_clocks, beats);
 
   // clear for the next job
   apb_write(REG_INT_STATUS, IRQ_ALL);
@@ -721,6 +723,63 @@ task automatic test_reset(input string name, input string phase);
   run_and_check(name);
 endtask
 
+// REQUESTS THAT MEET THE END OF A JOB
+// The job runs once for its length, and again with a STOP or a W1C of
+// INT_STATUS.DONE at the edge it ends. The STOP is ignored and the bit
+// stays set.
+task automatic test_meet_end(input string name, input string kind);
+  match_job_t job;
+  int slot = slot_of(job_number);
+  longint length;
+  int unsigned tickets[$];
+  prepare_set(name, slot, job);
+  for (int round = 0; round < 2; round++) begin
+    prepare_again(job, slot);
+    write_job(job);
+    start_job(job, slot, 0, 1, replay_seed);
+    if (round == 1) begin
+      if (kind == "stop")
+        tickets.push_back(skr_tb_apb::post(APB_TIMED, 1, REG_CTRL, 32'h1 << CTRL_STOP, 4'hF,
+                                           int'(start_edge + length)));
+      else
+        tickets.push_back(skr_tb_apb::post(APB_TIMED, 1, REG_INT_STATUS, 32'h1 << INT_DONE, 4'hF,
+                                           int'(start_edge + length)));
+    end
+    wait_end();
+    collect_writes(tickets);
+    if (round == 1) check_equal(end_edge - start_edge, length, {kind, ": end of the repeated run"});
+    length = end_edge - start_edge;
+    check_end(job, slot, OUTCOME_COMPLETE, int'(job.query_count), 0, round == 0 ? "first run" :
+              kind == "stop" ? "STOP in the clock the job ends" :
+              "W1C of INT_STATUS.DONE in the clock the job ends");
+    u_check.close_job();
+  end
+endtask
+
+// A STOP while the START is checked ends the job with outcome 1 and no result.
+task automatic test_stop_checking(input string name);
+  match_job_t job;
+  int slot = slot_of(job_number);
+  int unsigned tickets[$];
+  longint edge_now;
+  prepare_set(name, slot, job);
+  write_job(job);
+  edge_now = cycle + 6;
+  u_check.open_job(job, slot);
+  watchdog_limit = edge_now + job_budget(job);
+  job_number++;
+  tickets.push_back(skr_tb_apb::post(APB_TIMED, 1, REG_CTRL, 32'h1 << CTRL_START, 4'hF,
+                                     int'(edge_now)));
+  tickets.push_back(skr_tb_apb::post(APB_TIMED, 1, REG_CTRL, 32'h1 << CTRL_STOP, 4'hF,
+                                     int'(edge_now + 2)));
+  start_edge = edge_now;
+  wait_end();
+  collect_writes(tickets);
+  check_end(job, slot, OUTCOME_STOPPED, 0, 0, "STOP two clocks after the START");
+  u_check.close_job();
+  run_and_check(name);
+endtask
+
 // START WHILE BUSY AND STAGED WRITES DURING A JOB
 // kind is "start" (ignored), "start_stop" (a stop alone) or "staged".
 task automatic test_busy(input string name, input string kind);
@@ -876,6 +935,8 @@ initial begin
     "start_stop": test_busy(sets, "start_stop");
     "staged": test_busy(sets, "staged");
     "irq": test_irq();
+    "meet_end": test_meet_end(sets, which);
+    "stop_checking": test_stop_checking(sets);
     "perf": test_perf(sets, perf_label);
     default: check(0, {"unknown test ", test_name});
   endcase
