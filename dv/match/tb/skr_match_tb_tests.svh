@@ -874,8 +874,9 @@ task automatic test_perf(input string name, input string label);
   check_end(job, slot, OUTCOME_COMPLETE, int'(job.query_count), 0, label);
   u_check.close_job();
   check(runs > 0 && passes > 0, "perf: no run clocks");
-  $display("perf-match %0s: %0d queries, %0d entries, %0d passes, busy fraction %0.3f, %0.0f clocks per pass outside the runs, mean read latency %0.1f",
-           label, job.query_count, job.map_count, passes, real'(beats) / real'(runs),
+  $display({"perf-match %0s: %0d queries, %0d entries, %0d passes, busy fraction %0.4f (%0d beats",
+            " in %0d run clocks), %0.0f clocks per pass outside the runs, mean read latency %0.1f"},
+           label, job.query_count, job.map_count, passes, real'(beats) / real'(runs), beats, runs,
            real'(busy - runs) / real'(passes), u_mem.mean_read_latency());
 endtask
 
