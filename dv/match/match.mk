@@ -63,10 +63,11 @@ MATCH_TESTS := regs irq refuse sets_edges sets_pass sets_multi sets_sift sets_pl
   sets_ratio sets_ties sets_pages sets_top_end sets_n3000 back_to_back \
   read_error_query_p0 read_error_map_p0 read_error_query_p1 read_error_map_p1 \
   write_error_first write_error_middle write_error_last $(MATCH_STOPS) end_start start_busy \
-  start_stop staged stop_checking meet_end_stop meet_end_w1c $(MATCH_RESETS) multipass_slow \
+  start_stop staged stop_checking start_checking meet_end_stop meet_end_w1c $(MATCH_RESETS) \
+  multipass_slow random random_harsh \
   regs_s refuse_s sets_edges_s sets_multi_s sets_planted_s sets_planted_harsh_s sets_ratio_s \
   sets_pages_s read_error_map_p1_s write_error_middle_s stop_run_s stop_drain_s end_start_s \
-  reset_write_s multipass_slow_s
+  reset_write_s multipass_slow_s random_s
 
 MATCH_ARGS.regs := +TEST=regs
 MATCH_ARGS.irq := +TEST=irq
@@ -99,6 +100,11 @@ MATCH_ARGS.start_busy := +TEST=start_busy +SETS=rand_q64_n257
 MATCH_ARGS.start_stop := +TEST=start_stop +SETS=rand_q64_n257
 MATCH_ARGS.staged := +TEST=staged +SETS=rand_q64_n257
 MATCH_ARGS.stop_checking := +TEST=stop_checking +SETS=rand_q64_n257
+MATCH_ARGS.start_checking := +TEST=start_checking +SETS=rand_q64_n257
+# Jobs of random size, stride, ratio and bases, drawn from the seed.
+MATCH_ARGS.random := +TEST=random +JOBS=6
+MATCH_ARGS.random_harsh := +TEST=random +JOBS=4 +TRAFFIC=harsh
+MATCH_ARGS.random_s := +TEST=random +JOBS=6
 MATCH_ARGS.meet_end_stop := +TEST=meet_end +SETS=rand_q64_n257 +WHICH=stop
 MATCH_ARGS.meet_end_w1c := +TEST=meet_end +SETS=rand_q64_n257 +WHICH=w1c
 # Passes of U = 8 and U = 1 behind slow memory, under the cycle watchdog.

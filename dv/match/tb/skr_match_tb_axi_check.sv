@@ -58,41 +58,43 @@ module skr_match_tb_axi_check
   // RUNNING JOB
   // The test opens the windows before the start and closes them once the
   // job has ended. No request may be issued while they are closed.
-  bit          windows_on = 0;
-  match_job_t        job;
-  int          slot = 0;  // the model's run of this job
-  int          bursts_planned = 0;  // write bursts of the complete job
+  bit windows_on = 0;
+  match_job_t job;
+  int slot = 0;  // the model's run of this job
+  int bursts_planned = 0;  // write bursts of the complete job
 
   // EVENTS
   int unsigned errors = 0;
-  longint      cycle = 0;
-  int          query_reads = 0;
-  int          map_reads = 0;
-  longint      map_beats = 0;  // R beats of map bursts
-  int          aw_count = 0;
-  int          w_bursts = 0;
-  int          b_count = 0;
-  longint      first_aw_cycle = -1;
-  longint      first_map_read_cycle = -1;
-  longint      first_query_read_cycle = -1;
-  longint      half_map_cycle = -1;  // half the map's beats of pass 0 are in
-  longint      second_aw_cycle = -1;
-  longint      last_map_beat_cycle = -1;
-  int          reads_outstanding = 0;
-  int          most_reads_outstanding = 0;
-  int          writes[int];  // W beats seen per model slot and result, key slot << 16 | result
+  longint cycle = 0;
+  int query_reads = 0;
+  int map_reads = 0;
+  longint map_beats = 0;  // R beats of map bursts
+  longint query_beats = 0;
+  longint beats_seen[int];  // map and query beats per model slot, key slot << 1 | query
+  int aw_count = 0;
+  int w_bursts = 0;
+  int b_count = 0;
+  longint first_aw_cycle = -1;
+  longint first_map_read_cycle = -1;
+  longint first_query_read_cycle = -1;
+  longint half_map_cycle = -1;  // half the map's beats of pass 0 are in
+  longint second_aw_cycle = -1;
+  longint last_map_beat_cycle = -1;
+  int reads_outstanding = 0;
+  int most_reads_outstanding = 0;
+  int writes[int];  // W beats seen per model slot and result, key slot << 16 | result
 
-  read_kind_e  read_kinds[$];
+  read_kind_e read_kinds[$];
   typedef struct {
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
     logic                  last;
   } w_beat_t;
 
-  burst_t      address_queue[$];
-  w_beat_t     beat_queue[$];
-  int          checked_beat = 0;
-  logic        rst_n_past = 1;
+  burst_t  address_queue    [$];
+  w_beat_t beat_queue       [$];
+  int      checked_beat = 0;
+  logic    rst_n_past = 1;
 
   function automatic void fail(string message);
     errors++;
@@ -108,6 +110,9 @@ module skr_match_tb_axi_check
     query_reads = 0;
     map_reads = 0;
     map_beats = 0;
+    query_beats = 0;
+    beats_seen[slot<<1] = 0;
+    beats_seen[slot<<1|1] = 0;
     aw_count = 0;
     w_bursts = 0;
     b_count = 0;
@@ -122,6 +127,15 @@ module skr_match_tb_axi_check
 
   function automatic void close_job();
     windows_on = 0;
+  endfunction
+
+  // Beats of a job read so far, kept until the same slot opens a job again.
+  function automatic longint map_beats_of(int model_slot);
+    return beats_seen.exists(model_slot << 1) ? beats_seen[model_slot<<1] : 0;
+  endfunction
+
+  function automatic longint query_beats_of(int model_slot);
+    return beats_seen.exists(model_slot << 1 | 1) ? beats_seen[model_slot<<1|1] : 0;
   endfunction
 
   function automatic int written(int model_slot, int query);
@@ -149,8 +163,8 @@ module skr_match_tb_axi_check
       if (first_map_read_cycle < 0) first_map_read_cycle = cycle;
       return READ_MAP;
     end
-    fail($sformatf("read burst at 0x%010h, %0d beats, outside the query span and the map", addr,
-                   len + 1));
+    fail($sformatf(
+         "read burst at 0x%010h, %0d beats, outside the query span and the map", addr, len + 1));
     return READ_OUTSIDE;
   endfunction
 
@@ -165,13 +179,15 @@ module skr_match_tb_axi_check
       return burst;
     end
     if (aw_count >= bursts_planned) begin
-      fail($sformatf("write burst %0d at 0x%010h beyond the %0d of the job", aw_count, addr,
-                     bursts_planned));
+      fail($sformatf(
+           "write burst %0d at 0x%010h beyond the %0d of the job", aw_count, addr, bursts_planned));
       return burst;
     end
     burst.first = skr_match_model_burst_first(slot, aw_count);
     if (addr != job.result_base + 16 * longint'(burst.first) ||
-        len + 1 != skr_match_model_burst_beats(slot, aw_count))
+        len + 1 != skr_match_model_burst_beats(
+            slot, aw_count
+        ))
       fail($sformatf(
            "write burst %0d at 0x%010h, %0d beats: expected 0x%010h, %0d beats",
            aw_count,
@@ -183,14 +199,16 @@ module skr_match_tb_axi_check
            )
            ));
     if (addr < job.result_base || addr + 16 * (len + 1) > result_end(job))
-      fail($sformatf("write burst at 0x%010h, %0d beats, outside the result region", addr, len + 1));
+      fail($sformatf("write burst at 0x%010h, %0d beats, outside the result region", addr, len + 1
+           ));
     return burst;
   endfunction
 
   function automatic void check_beat(burst_t burst, int beat, logic [AXI_DATA_W-1:0] data,
                                      logic [AXI_STRB_W-1:0] strb, logic last);
     int query;
-    if (beat == burst.len && !last) fail($sformatf("no WLAST on the last beat at 0x%010h", burst.addr));
+    if (beat == burst.len && !last)
+      fail($sformatf("no WLAST on the last beat at 0x%010h", burst.addr));
     if (beat != burst.len && last)
       fail($sformatf("WLAST on beat %0d of %0d at 0x%010h", beat, burst.len + 1, burst.addr));
     if (strb != '1) fail($sformatf("result beat at 0x%010h has strobes 0x%04h", burst.addr, strb));
@@ -222,8 +240,12 @@ module skr_match_tb_axi_check
       end
       if (i_rvalid && i_rready) begin
         if (read_kinds.size() == 0) fail("R beat with no read outstanding");
-        else if (read_kinds[0] == READ_MAP) begin
+        else if (read_kinds[0] == READ_QUERY) begin
+          query_beats++;
+          beats_seen[slot<<1|1] = query_beats;
+        end else if (read_kinds[0] == READ_MAP) begin
           map_beats++;
+          beats_seen[slot<<1] = map_beats;
           last_map_beat_cycle = cycle;
           if (map_beats == 4 * longint'(job.map_count)) half_map_cycle = cycle;
         end
@@ -263,7 +285,8 @@ module skr_match_tb_axi_check
 
   // MATCHER RULES
   // W never leads AW: the burst of a W beat has raised AWVALID by then.
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wvalid |-> aw_count > w_bursts || i_awvalid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wvalid |-> aw_count > w_bursts || i_awvalid)
   else fail("WVALID before the AWVALID of its burst");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reads_outstanding <= AXI_MAX_READS)

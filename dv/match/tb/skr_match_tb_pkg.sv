@@ -29,28 +29,35 @@ package skr_match_tb_pkg;
   import "DPI-C" function int skr_match_model_pass_count(input int slot);
   import "DPI-C" function int skr_match_model_pass_first(
     input int slot,
-    input int pass);
+    input int pass
+  );
   import "DPI-C" function int skr_match_model_pass_rows(
     input int slot,
-    input int pass);
+    input int pass
+  );
   import "DPI-C" function int skr_match_model_burst_count(input int slot);
   import "DPI-C" function int skr_match_model_burst_first(
     input int slot,
-    input int burst);
+    input int burst
+  );
   import "DPI-C" function int skr_match_model_burst_beats(
     input int slot,
-    input int burst);
+    input int burst
+  );
   import "DPI-C" function int skr_match_model_passed_before(
     input int slot,
-    input int results);
+    input int results
+  );
   import "DPI-C" function int skr_match_model_passes_before(
     input int slot,
-    input int results);
+    input int results
+  );
   import "DPI-C" function longint skr_match_model_array_beats(
     input int slot,
-    input int passes);
+    input int passes
+  );
   import "DPI-C" function longint skr_match_model_load_file(
-    input string path,
+    input string  path,
     input longint addr
   );
 
@@ -78,19 +85,35 @@ package skr_match_tb_pkg;
   endfunction
 
   function automatic int model_check(match_job_t job);
-    return skr_match_model_check(job.query_base, job.query_stride, job.query_count, job.map_base,
-                                 job.map_count, job.result_base);
+    return skr_match_model_check(
+        job.query_base,
+        job.query_stride,
+        job.query_count,
+        job.map_base,
+        job.map_count,
+        job.result_base
+    );
   endfunction
 
   function automatic int model_run(int slot, match_job_t job, int num_pe, int num_slots);
-    return skr_match_model_run(slot, job.query_base, job.query_stride, job.query_count, job.map_base,
-                               job.map_count, job.result_base, job.ratio, num_pe, num_slots);
+    return skr_match_model_run(
+        slot,
+        job.query_base,
+        job.query_stride,
+        job.query_count,
+        job.map_base,
+        job.map_count,
+        job.result_base,
+        job.ratio,
+        num_pe,
+        num_slots
+    );
   endfunction
 
   function automatic logic [127:0] model_result(int slot, int query);
     logic [127:0] beat;
     for (int word = 0; word < 4; word++)
-      beat[32*word+:32] = skr_match_model_result_word(slot, query, word);
+    beat[32*word+:32] = skr_match_model_result_word(slot, query, word);
     return beat;
   endfunction
 

@@ -3,11 +3,11 @@
 // SETTINGS
 localparam int PASS_QUERIES = NUM_PE * NUM_SLOTS;
 localparam int MODEL_RUNS = 4;
-localparam longint SLOT_OFFSET = 64'h1_0000_0000;  // sets of different model runs never share memory
+// Jobs of different model runs never share memory.
+localparam longint SLOT_OFFSET = 64'h1_0000_0000;
 localparam logic [7:0] RESULT_FILL = 8'hA5;  // result beats never written keep it
 localparam logic [31:0] IRQ_ALL = 32'h3;
 localparam logic [31:0] ERR_ALL = 32'hF;
-localparam logic [31:0] STATUS_BUSY_BIT = 32'h1;
 
 string sets_dir = "build/match/sets";
 string traffic_name = "calm";
@@ -38,12 +38,17 @@ always @(negedge clk)
 function automatic void set_traffic(string name);
   traffic_name = name;
   case (name)
-    "fast": u_mem.traffic = '{ready_percent: 100, latency_min: 1, latency_max: 4, gap_percent: 0};
-    "calm": u_mem.traffic = '{ready_percent: 90, latency_min: 4, latency_max: 30, gap_percent: 5};
-    "harsh": u_mem.traffic = '{ready_percent: 40, latency_min: 1, latency_max: 120, gap_percent: 40};
-    "slow": u_mem.traffic = '{ready_percent: 60, latency_min: 150, latency_max: 400, gap_percent: 20};
+    "fast":
+    u_mem.traffic = '{ready_percent: 100, latency_min: 1, latency_max: 4, gap_percent: 0};
+    "calm":
+    u_mem.traffic = '{ready_percent: 90, latency_min: 4, latency_max: 30, gap_percent: 5};
+    "harsh":
+    u_mem.traffic = '{ready_percent: 40, latency_min: 1, latency_max: 120, gap_percent: 40};
+    "slow":
+    u_mem.traffic = '{ready_percent: 60, latency_min: 150, latency_max: 400, gap_percent: 20};
     // mean read latency of 64 clocks
-    "perf": u_mem.traffic = '{ready_percent: 100, latency_min: 32, latency_max: 96, gap_percent: 0};
+    "perf":
+    u_mem.traffic = '{ready_percent: 100, latency_min: 32, latency_max: 96, gap_percent: 0};
     default: check(0, {"unknown traffic ", name});
   endcase
 endfunction
@@ -68,7 +73,9 @@ task automatic load_set(input string name, input longint offset, output match_jo
   job = '{default: 0};
   check(file != 0, {"cannot open ", path});
   if (file == 0) finish_run();
-  while ($fgets(line, file) > 0) begin
+  while ($fgets(
+      line, file
+  ) > 0) begin
     // The count that $sscanf returns on a short line differs between
     // simulators, so the fields are checked instead.
     key = "";
@@ -77,8 +84,9 @@ task automatic load_set(input string name, input longint offset, output match_jo
     void'($sscanf(line, "%s %s %s", key, first, second));
     if (key.len() == 0 || key.getc(0) == "#") continue;
     if (key == "load" && second.len() > 0) begin
-      longint loaded = skr_match_model_load_file({sets_dir, "/", name, "/", first},
-                                                 parse_number(second) + offset);
+      longint loaded = skr_match_model_load_file(
+          {sets_dir, "/", name, "/", first}, parse_number(second) + offset
+      );
       check(loaded > 0, {"cannot load ", first, " of ", name});
       continue;
     end
@@ -105,7 +113,7 @@ endfunction
 // Fills the result region, so that a beat never written is seen.
 function automatic void fill_results(match_job_t job);
   for (longint addr = job.result_base; addr < result_end(job); addr++)
-    skr_mem_write_byte(addr, int'(RESULT_FILL));
+  skr_mem_write_byte(addr, int'(RESULT_FILL));
 endfunction
 
 // The set in memory for the next job, with its model run.
@@ -190,6 +198,7 @@ task automatic check_end(input match_job_t job, input int slot, input int outcom
   int results;
   int passes = skr_match_model_pass_count(slot);
   longint busy_clocks;
+  longint busy_low;
   longint run_clocks;
   longint beats;
   longint beats_low;
@@ -203,7 +212,7 @@ task automatic check_end(input match_job_t job, input int slot, input int outcom
   check_equal(value[STATUS_DONE], 1, {what, ": STATUS.DONE"});
   check_equal(value[STATUS_OUTCOME_LSB+:2], outcome, {what, ": STATUS.OUTCOME"});
   check_equal(value[STATUS_CFG_CODE_LSB+:4], last_cfg_code, {what, ": STATUS.CFG_CODE"});
-  last_outcome = outcome;
+  last_outcome  = outcome;
   done_expected = 1;
   expect_reg(REG_INT_STATUS, {30'd0, outcome >= 2, 1'b1}, IRQ_ALL, {what, ": INT_STATUS"});
   expect_reg(REG_ERR_INFO, err_expected, ERR_ALL, {what, ": ERR_INFO"});
@@ -216,21 +225,26 @@ task automatic check_end(input match_job_t job, input int slot, input int outcom
   end else begin
     boundary = results == 0 || results == int'(job.query_count);
     for (int burst = 0; burst < skr_match_model_burst_count(slot); burst++)
-      if (skr_match_model_burst_first(slot, burst) == results) boundary = 1;
+    if (skr_match_model_burst_first(slot, burst) == results) boundary = 1;
     check(boundary, $sformatf("%0s: CNT_RESULTS %0d ends no write burst", what, results));
   end
   if (results < 0 || results > int'(job.query_count)) results = 0;
-  expect_reg(REG_CNT_PASSED, skr_match_model_passed_before(slot, results), '1,
-             {what, ": CNT_PASSED"});
-  expect_reg(REG_CNT_PASSES, skr_match_model_passes_before(slot, results), '1,
-             {what, ": CNT_PASSES"});
+  expect_reg(REG_CNT_PASSED, skr_match_model_passed_before(slot, results), '1, {what, ": CNT_PASSED"
+             });
+  expect_reg(REG_CNT_PASSES, skr_match_model_passes_before(slot, results), '1, {what, ": CNT_PASSES"
+             });
   // The counters are cleared once the checks pass, up to CHECK_CLOCKS_MAX
   // clocks after the START, and count BUSY clocks from there.
   reg_read(REG_CNT_BUSY_CLOCKS, value);
   busy_clocks = value;
-  check(busy_clocks <= end_edge - start_edge && busy_clocks >= end_edge - start_edge - longint'(CHECK_CLOCKS_MAX),
-        $sformatf("%0s: CNT_BUSY_CLOCKS %0d for BUSY from edge %0d to edge %0d", what, busy_clocks,
-                  start_edge, end_edge));
+  busy_low = end_edge - start_edge - longint'(CHECK_CLOCKS_MAX);
+  check(busy_clocks <= end_edge - start_edge && busy_clocks >= busy_low, $sformatf(
+        "%0s: CNT_BUSY_CLOCKS %0d for BUSY from edge %0d to edge %0d",
+        what,
+        busy_clocks,
+        start_edge,
+        end_edge
+        ));
   reg_read(REG_CNT_RUN_CLOCKS, value);
   run_clocks = value;
   reg_read(REG_CNT_ARRAY_BEATS, value);
@@ -241,8 +255,9 @@ task automatic check_end(input match_job_t job, input int slot, input int outcom
       beats_high = beats_low;
     end
     OUTCOME_READ_ERROR: begin
-      beats_low  = skr_match_model_array_beats(slot, skr_match_model_passes_before(slot, results));
-      beats_high = skr_match_model_array_beats(slot, skr_match_model_passes_before(slot, results) + 1);
+      beats_low = skr_match_model_array_beats(slot, skr_match_model_passes_before(slot, results));
+      beats_high =
+          skr_match_model_array_beats(slot, skr_match_model_passes_before(slot, results) + 1);
     end
     default: begin
       beats_low  = skr_match_model_array_beats(slot, skr_match_model_passes_before(slot, results));
@@ -251,6 +266,17 @@ task automatic check_end(input match_job_t job, input int slot, input int outcom
   endcase
   check(beats >= beats_low && beats <= beats_high, $sformatf(
         "%0s: CNT_ARRAY_BEATS %0d outside [%0d, %0d]", what, beats, beats_low, beats_high));
+  // Every map byte is read once per pass, and every query byte once.
+  if (outcome == OUTCOME_COMPLETE) begin
+    check_equal(u_check.map_beats_of(slot), 8 * longint'(job.map_count) * passes, {
+                what, ": map beats read"});
+    if (job.query_stride == 128)
+      check_equal(u_check.query_beats_of(slot), 8 * longint'(job.query_count), {
+                  what, ": query beats read"});
+    else
+      check(u_check.query_beats_of(slot) >= 8 * longint'(job.query_count), $sformatf(
+            "%0s: %0d query beats read", what, u_check.query_beats_of(slot)));
+  end
   check(run_clocks >= beats && run_clocks <= busy_clocks, $sformatf(
         "%0s: CNT_RUN_CLOCKS %0d outside [%0d, %0d]", what, run_clocks, beats, busy_clocks));
 
@@ -330,15 +356,18 @@ task automatic test_regs();
   field_t fields[$];
 
   expect_reg(REG_ID, ID_VALUE, '1, "ID");
-  expect_reg(REG_BUILD, 32'(NUM_SLOTS) << BUILD_SLOTS_LSB | 32'(NUM_PE) << BUILD_PE_LSB |
-             32'(VERSION) << BUILD_VERSION_LSB, '1, "BUILD");
+  expect_reg(REG_BUILD,
+             32'(NUM_SLOTS) << BUILD_SLOTS_LSB | 32'(NUM_PE) << BUILD_PE_LSB |
+             32'(VERSION) << BUILD_VERSION_LSB,
+             '1, "BUILD");
   expect_reg(REG_CTRL, 0, '1, "CTRL reads 0");
   expect_reg(REG_STATUS, 0, '1, "STATUS after reset");
   expect_reg(REG_INT_ENABLE, 0, '1, "INT_ENABLE after reset");
   expect_reg(REG_INT_STATUS, 0, '1, "INT_STATUS after reset");
   expect_reg(REG_ERR_INFO, 0, '1, "ERR_INFO after reset");
   for (int counter = 0; counter < NUM_COUNTERS; counter++)
-    expect_reg(REG_CNT_RESULTS + 12'(4 * counter), 0, '1, $sformatf("counter %0d after reset", counter));
+    expect_reg(REG_CNT_RESULTS + 12'(4 * counter), 0, '1, $sformatf(
+               "counter %0d after reset", counter));
 
   // staged and live read-write fields keep their own bits
   fields.push_back('{REG_INT_ENABLE, 32'h3});
@@ -422,8 +451,8 @@ function automatic match_job_t refused_job(int code, match_job_t good);
     // the result region in the gap between two queries
     10: begin
       job.query_stride = 512;
-      job.result_base = good.query_base + 128;
-      job.query_count = 2;
+      job.result_base  = good.query_base + 128;
+      job.query_count  = 2;
     end
     11: job.result_base = map_end(good) - 16;
     default: ;
@@ -445,15 +474,16 @@ task automatic test_refuse(input int only_code, input string good_set);
     check_equal(model_check(bad), code, $sformatf("model code of the job made for code %0d", code));
     write_job(bad);
     for (int counter = 0; counter < NUM_COUNTERS; counter++)
-      reg_read(REG_CNT_RESULTS + 12'(4 * counter), counters[counter]);
+    reg_read(REG_CNT_RESULTS + 12'(4 * counter), counters[counter]);
     start_job(bad, slot, 0, 0);
     // BUSY clears within CHECK_CLOCKS_MAX of the START access
     wait (cycle >= start_edge + CHECK_CLOCKS_MAX);
     reg_read(REG_STATUS, value);
-    check_equal(value[STATUS_BUSY], 0, $sformatf("code %0d: BUSY after %0d clocks", code,
-                                                  CHECK_CLOCKS_MAX));
+    check_equal(value[STATUS_BUSY], 0, $sformatf(
+                "code %0d: BUSY after %0d clocks", code, CHECK_CLOCKS_MAX));
     check_equal(value[STATUS_CFG_CODE_LSB+:4], code, $sformatf("code %0d: STATUS.CFG_CODE", code));
-    check_equal(value[STATUS_DONE], done_expected, $sformatf("code %0d: STATUS.DONE unchanged", code));
+    check_equal(value[STATUS_DONE], done_expected, $sformatf("code %0d: STATUS.DONE unchanged", code
+                ));
     check_equal(value[STATUS_OUTCOME_LSB+:2], last_outcome, $sformatf(
                 "code %0d: STATUS.OUTCOME unchanged", code));
     last_cfg_code = code;
@@ -461,8 +491,8 @@ task automatic test_refuse(input int only_code, input string good_set);
     expect_reg(REG_INT_STATUS, 32'h1 << INT_ERROR, '1, $sformatf("code %0d: INT_STATUS", code));
     check_equal(irq, 1, $sformatf("code %0d: o_irq", code));
     for (int counter = 0; counter < NUM_COUNTERS; counter++)
-      expect_reg(REG_CNT_RESULTS + 12'(4 * counter), counters[counter], '1, $sformatf(
-                 "code %0d: counter %0d unchanged", code, counter));
+    expect_reg(REG_CNT_RESULTS + 12'(4 * counter), counters[counter], '1, $sformatf(
+               "code %0d: counter %0d unchanged", code, counter));
     apb_write(REG_INT_STATUS, IRQ_ALL);
     apb_write(REG_ERR_INFO, ERR_ALL);
 
@@ -483,7 +513,7 @@ int replay_seed = 7;  // memory seed of every run of a replayed job
 typedef struct {
   string  kind;
   longint stop_offset;  // clocks from the START to the STOP
-  longint error_low;  // a read error on a burst touching [low, low + 16)
+  longint error_low;    // a read error on a burst touching [low, low + 16)
   int     error_touch;  // at its n-th touch
   int     error_burst;  // a write error on the n-th write burst
 } upset_t;
@@ -494,8 +524,8 @@ function automatic void arm_upset(upset_t upset);
   u_mem.read_error_touch = 0;
   u_mem.write_error_burst = 0;
   if (upset.kind == "read_error") begin
-    u_mem.read_error_low = upset.error_low;
-    u_mem.read_error_high = upset.error_low + 16;
+    u_mem.read_error_low   = upset.error_low;
+    u_mem.read_error_high  = upset.error_low + 16;
     u_mem.read_error_touch = upset.error_touch;
   end
   if (upset.kind == "write_error") u_mem.write_error_burst = upset.error_burst;
@@ -506,9 +536,9 @@ endfunction
 // edge plus late: at the end itself it is ignored, and in the first clock
 // after the end it starts the next job, which keeps the job's data but
 // fewer queries and another ratio, staged while the job runs.
-task automatic replay_job(input match_job_t job, input int slot, input upset_t upset, input int outcome,
-                          input int results_expected, input logic [31:0] err_expected,
-                          input int late, input string what);
+task automatic replay_job(input match_job_t job, input int slot, input upset_t upset,
+                          input int outcome, input int results_expected,
+                          input logic [31:0] err_expected, input int late, input string what);
   match_job_t next = job;
   int next_slot = slot_of(slot + 1);
   longint length = 0;
@@ -526,15 +556,19 @@ task automatic replay_job(input match_job_t job, input int slot, input upset_t u
     // The STOP and the next START are queued together, so that the START
     // can follow the STOP's access phase by two clocks.
     if (upset.kind == "stop")
-      tickets.push_back(skr_tb_apb::post(APB_TIMED, 1, REG_CTRL, 32'h1 << CTRL_STOP, 4'hF,
-                                         int'(start_edge + upset.stop_offset)));
+      tickets.push_back(
+          skr_tb_apb::post(
+          APB_TIMED, 1, REG_CTRL, 32'h1 << CTRL_STOP, 4'hF, int'(start_edge + upset.stop_offset)));
     if (round == 1) begin
-      check(cycle + 4 < start_edge + length + late && (upset.kind != "stop" ||
-            upset.stop_offset + 2 <= length + late), $sformatf(
-            "%0s: the job ends %0d clocks after its start, too soon for the next START", what,
-            length));
-      tickets.push_back(skr_tb_apb::post(APB_TIMED, 1, REG_CTRL, 32'h1 << CTRL_START, 4'hF,
-                                         int'(start_edge + length + late)));
+      check(
+          cycle + 4 < start_edge + length + late && (upset.kind != "stop" ||
+            upset.stop_offset + 2 <= length + late),
+          $sformatf(
+          "%0s: the job ends %0d clocks after its start, too soon for the next START", what, length
+          ));
+      tickets.push_back(
+          skr_tb_apb::post(
+          APB_TIMED, 1, REG_CTRL, 32'h1 << CTRL_START, 4'hF, int'(start_edge + length + late)));
     end
     wait_end();
     arm_upset('{kind: "none", default: 0});
@@ -605,8 +639,8 @@ task automatic measure_phases(input match_job_t job, input int slot);
   start_job(job, slot, 0, 1, replay_seed);
   wait_end();
   query_read = u_check.first_query_read_cycle;
-  run_seen = u_check.half_map_cycle;
-  second_aw = u_check.second_aw_cycle;
+  run_seen   = u_check.half_map_cycle;
+  second_aw  = u_check.second_aw_cycle;
   check_end(job, slot, OUTCOME_COMPLETE, int'(job.query_count), 0, "undisturbed job");
   check(query_read > 0 && run_seen > 0 && second_aw > 0 && u_check.first_aw_cycle > 0,
         "a phase of the undisturbed job was not seen");
@@ -668,7 +702,8 @@ task automatic test_write_error(input string name, input string which);
   burst = which == "first" ? 0 : which == "last" ? bursts - 1 : bursts / 2;
   upset.error_burst = burst + 1;
   replay_job(job, slot, upset, OUTCOME_WRITE_ERROR, skr_match_model_burst_first(slot, burst),
-             32'h1 << ERR_AXI_WRITE, 1, $sformatf("write error on burst %0d of %0d", burst, bursts));
+             32'h1 << ERR_AXI_WRITE, 1, $sformatf("write error on burst %0d of %0d", burst, bursts
+             ));
 endtask
 
 // A START in the clock a job ends, and one in the first clock after it.
@@ -703,17 +738,18 @@ task automatic test_reset(input string name, input string phase);
   check(ready_first, "PREADY low in the first clock after reset");
   check(!error, "PSLVERR on the first access after reset");
   last_cfg_code = 0;
-  last_outcome = 0;
+  last_outcome  = 0;
   done_expected = 0;
   // the staged registers are back at 0, so the START is refused with code 1
   wait (cycle >= start_edge + CHECK_CLOCKS_MAX);
   reg_read(REG_STATUS, data);
-  check_equal(data, 32'(CFG_QUERY_COUNT) << STATUS_CFG_CODE_LSB, "STATUS after the START after reset");
+  check_equal(data, 32'(CFG_QUERY_COUNT) << STATUS_CFG_CODE_LSB,
+              "STATUS after the START after reset");
   expect_reg(REG_ERR_INFO, 32'h1 << ERR_CFG, '1, "ERR_INFO after the START after reset");
   last_cfg_code = CFG_QUERY_COUNT;
   for (int counter = 0; counter < NUM_COUNTERS; counter++)
-    expect_reg(REG_CNT_RESULTS + 12'(4 * counter), 0, '1, $sformatf("counter %0d after reset",
-                                                                    counter));
+    expect_reg(REG_CNT_RESULTS + 12'(4 * counter), 0, '1, $sformatf(
+               "counter %0d after reset", counter));
   expect_reg(REG_INT_ENABLE, 0, '1, "INT_ENABLE after reset");
   expect_reg(REG_Q_COUNT, 0, '1, "Q_COUNT after reset");
   apb_write(REG_INT_STATUS, IRQ_ALL);
@@ -721,6 +757,72 @@ task automatic test_reset(input string name, input string phase);
   apb_write(REG_INT_ENABLE, IRQ_ALL);
   run_and_check("rand_q9_n257");
   run_and_check(name);
+endtask
+
+// RANDOM JOBS
+// Sizes, stride, ratio and bases drawn from the seed, and descriptors of
+// the full byte range or of a narrow one, where equal distances are common.
+localparam longint RANDOM_BASE = 64'h20_0000_0000;
+
+function automatic void random_bytes(longint addr, int count, int high);
+  for (int index = 0; index < count; index++)
+  skr_mem_write_byte(addr + index, int'(pick(test_rand, 0, high)));
+endfunction
+
+task automatic random_job(input int slot, output match_job_t job);
+  longint base = RANDOM_BASE + slot * SLOT_OFFSET;
+  int high = pick(test_rand, 0, 1) ? 255 : 3;
+  job.query_count = pick(test_rand, 1, PASS_QUERIES + NUM_PE + 1);
+  job.map_count = pick(test_rand, 2, 300);
+  job.query_stride = 128 + 16 * pick(test_rand, 0, 8);
+  job.ratio = pick(test_rand, 0, 65535);
+  job.query_base = base + 16 * pick(test_rand, 0, 1023);
+  job.map_base = base + 64'h100_0000 + 16 * pick(test_rand, 0, 1023);
+  job.result_base = base + 64'h200_0000 + 16 * pick(test_rand, 0, 1023);
+  random_bytes(job.query_base, int'(query_end(job) - job.query_base), high);
+  random_bytes(job.map_base, int'(map_end(job) - job.map_base), high);
+  fill_results(job);
+  check_equal(model_run(slot, job, NUM_PE, NUM_SLOTS), 0, {"start check code of ", job_text(job)});
+endtask
+
+task automatic test_random(input int jobs);
+  match_job_t job;
+  int slot;
+  for (int index = 0; index < jobs; index++) begin
+    slot = slot_of(job_number);
+    random_job(slot, job);
+    $display("%0s: job %0d: %0s", test_name, index, job_text(job));
+    write_job(job);
+    start_job(job, slot);
+    wait_end();
+    check_end(job, slot, OUTCOME_COMPLETE, int'(job.query_count), 0, $sformatf(
+              "random job %0d", index));
+    u_check.close_job();
+  end
+endtask
+
+// A START while the last one is checked is ignored and flagged.
+task automatic test_start_checking(input string name);
+  match_job_t job;
+  int slot = slot_of(job_number);
+  int unsigned tickets[$];
+  longint edge_now;
+  prepare_set(name, slot, job);
+  write_job(job);
+  edge_now = cycle + 6;
+  u_check.open_job(job, slot);
+  watchdog_limit = edge_now + job_budget(job);
+  job_number++;
+  tickets.push_back(skr_tb_apb::post(
+                    APB_TIMED, 1, REG_CTRL, 32'h1 << CTRL_START, 4'hF, int'(edge_now)));
+  tickets.push_back(skr_tb_apb::post(
+                    APB_TIMED, 1, REG_CTRL, 32'h1 << CTRL_START, 4'hF, int'(edge_now + 2)));
+  start_edge = edge_now;
+  wait_end();
+  collect_writes(tickets);
+  check_end(job, slot, OUTCOME_COMPLETE, int'(job.query_count), 32'h1 << ERR_START_BUSY,
+            "START two clocks after the START");
+  u_check.close_job();
 endtask
 
 // REQUESTS THAT MEET THE END OF A JOB
@@ -739,17 +841,20 @@ task automatic test_meet_end(input string name, input string kind);
     start_job(job, slot, 0, 1, replay_seed);
     if (round == 1) begin
       if (kind == "stop")
-        tickets.push_back(skr_tb_apb::post(APB_TIMED, 1, REG_CTRL, 32'h1 << CTRL_STOP, 4'hF,
-                                           int'(start_edge + length)));
+        tickets.push_back(
+            skr_tb_apb::post(
+            APB_TIMED, 1, REG_CTRL, 32'h1 << CTRL_STOP, 4'hF, int'(start_edge + length)));
       else
-        tickets.push_back(skr_tb_apb::post(APB_TIMED, 1, REG_INT_STATUS, 32'h1 << INT_DONE, 4'hF,
-                                           int'(start_edge + length)));
+        tickets.push_back(
+            skr_tb_apb::post(
+            APB_TIMED, 1, REG_INT_STATUS, 32'h1 << INT_DONE, 4'hF, int'(start_edge + length)));
     end
     wait_end();
     collect_writes(tickets);
     if (round == 1) check_equal(end_edge - start_edge, length, {kind, ": end of the repeated run"});
     length = end_edge - start_edge;
-    check_end(job, slot, OUTCOME_COMPLETE, int'(job.query_count), 0, round == 0 ? "first run" :
+    check_end(job, slot, OUTCOME_COMPLETE, int'(job.query_count), 0,
+              round == 0 ? "first run" :
               kind == "stop" ? "STOP in the clock the job ends" :
               "W1C of INT_STATUS.DONE in the clock the job ends");
     u_check.close_job();
@@ -768,10 +873,10 @@ task automatic test_stop_checking(input string name);
   u_check.open_job(job, slot);
   watchdog_limit = edge_now + job_budget(job);
   job_number++;
-  tickets.push_back(skr_tb_apb::post(APB_TIMED, 1, REG_CTRL, 32'h1 << CTRL_START, 4'hF,
-                                     int'(edge_now)));
-  tickets.push_back(skr_tb_apb::post(APB_TIMED, 1, REG_CTRL, 32'h1 << CTRL_STOP, 4'hF,
-                                     int'(edge_now + 2)));
+  tickets.push_back(skr_tb_apb::post(
+                    APB_TIMED, 1, REG_CTRL, 32'h1 << CTRL_START, 4'hF, int'(edge_now)));
+  tickets.push_back(skr_tb_apb::post(
+                    APB_TIMED, 1, REG_CTRL, 32'h1 << CTRL_STOP, 4'hF, int'(edge_now + 2)));
   start_edge = edge_now;
   wait_end();
   collect_writes(tickets);
@@ -801,7 +906,8 @@ task automatic test_busy(input string name, input string kind);
   case (kind)
     "staged":
     check_end(job, slot, OUTCOME_COMPLETE, int'(job.query_count), 0, "job with staged writes");
-    "start_stop": check_end(job, slot, OUTCOME_STOPPED, -1, 0, "job with START and STOP in one write");
+    "start_stop":
+    check_end(job, slot, OUTCOME_STOPPED, -1, 0, "job with START and STOP in one write");
     default:
     check_end(job, slot, OUTCOME_COMPLETE, int'(job.query_count), 32'h1 << ERR_START_BUSY,
               "job with a START while busy");
@@ -875,9 +981,9 @@ task automatic test_perf(input string name, input string label);
   u_check.close_job();
   check(runs > 0 && passes > 0, "perf: no run clocks");
   $display({"perf-match %0s: %0d queries, %0d entries, %0d passes, busy fraction %0.4f (%0d beats",
-            " in %0d run clocks), %0.0f clocks per pass outside the runs, mean read latency %0.1f"},
-           label, job.query_count, job.map_count, passes, real'(beats) / real'(runs), beats, runs,
-           real'(busy - runs) / real'(passes), u_mem.mean_read_latency());
+            " in %0d run clocks), %0.0f clocks per pass outside the runs, mean read latency %0.1f"
+             }, label, job.query_count, job.map_count, passes, real'(beats) / real'(runs), beats,
+             runs, real'(busy - runs) / real'(passes), u_mem.mean_read_latency());
 endtask
 
 // MAIN
@@ -889,6 +995,7 @@ initial begin
   string perf_label;
   int code;
   int pass;
+  int jobs;
   sets = "rand_q9_n257";
   phase = "run";
   where = "map";
@@ -896,6 +1003,7 @@ initial begin
   perf_label = "U=8";
   code = 0;
   pass = 0;
+  jobs = 4;
   void'($value$plusargs("TEST=%s", test_name));
   skr_tb_log::test_name = test_name;
   void'($value$plusargs("SEED=%d", seed));
@@ -907,6 +1015,7 @@ initial begin
   void'($value$plusargs("WHICH=%s", which));
   void'($value$plusargs("CODE=%d", code));
   void'($value$plusargs("PASS=%d", pass));
+  void'($value$plusargs("JOBS=%d", jobs));
   void'($value$plusargs("LABEL=%s", perf_label));
   set_traffic(traffic_name);
   u_mem.rand_state = seed_state(seed, 1);
@@ -938,6 +1047,8 @@ initial begin
     "irq": test_irq();
     "meet_end": test_meet_end(sets, which);
     "stop_checking": test_stop_checking(sets);
+    "start_checking": test_start_checking(sets);
+    "random": test_random(jobs);
     "perf": test_perf(sets, perf_label);
     default: check(0, {"unknown test ", test_name});
   endcase

@@ -40,10 +40,10 @@ module tb_skr_match;
   logic [3:0] arcache, arqos, awcache, awqos;
   logic [AXI_DATA_W-1:0] rdata, wdata;
   logic awvalid, awready, awlock, wvalid, wready, wlast, bvalid, bready;
-  logic [AXI_STRB_W-1:0] wstrb;
-  logic                  irq;
-  longint                irq_rise = -1;  // the edge that first sampled o_irq high
-  bit                    irq_high = 0;
+  logic   [AXI_STRB_W-1:0] wstrb;
+  logic                    irq;
+  longint                  irq_rise = -1;  // the edge that first sampled o_irq high
+  bit                      irq_high = 0;
 
   // The edge count and the interrupt's rise are kept in one process, so
   // they agree at every edge.
