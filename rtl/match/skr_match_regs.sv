@@ -37,7 +37,9 @@ module skr_match_regs
 
   localparam int unsigned WORD_LSB = 2;
   localparam int unsigned COUNT_W = 32;
+  localparam int unsigned INC_W = 5;  // a write burst's results
   localparam int unsigned COUNTER_SEL_W = 6;
+  localparam int unsigned INDEX_W = 5;
   localparam int unsigned ADDR_HI_W = AXI_ADDR_W - 32;
   localparam int unsigned CFG_CODE_W = $bits(cfg_code_e);
   localparam int unsigned OUTCOME_W = $bits(outcome_e);
@@ -64,6 +66,8 @@ module skr_match_regs
   logic wr_access;
   logic rd_access;
   logic [APB_ADDR_W-1:0] word_addr;
+  logic [INDEX_W-1:0] low_index;
+  logic in_low;
   logic in_counter;
   logic [COUNTER_SEL_W-1:0] counter_sel;
   logic mapped;
@@ -75,18 +79,32 @@ module skr_match_regs
   assign word_addr = {i_paddr[APB_ADDR_W-1:WORD_LSB], WORD_LSB'(0)};
   assign unused_apb = ^{i_pprot, i_paddr[WORD_LSB-1:0]};
 
+  // Every register below offset 0x080 differs from the others in address
+  // bits 6:2 alone, so those bits index the decode and the read mux, and the
+  // upper bits only gate them.
+  assign low_index = i_paddr[WORD_LSB+:INDEX_W];
+  assign in_low = (i_paddr[APB_ADDR_W-1:WORD_LSB+INDEX_W] == '0);
+
   assign counter_sel = i_paddr[WORD_LSB+:COUNTER_SEL_W];
   assign in_counter = (i_paddr[APB_ADDR_W-1:8] == REG_CNT_RESULTS[APB_ADDR_W-1:8]) &&
       (32'(counter_sel) < NUM_COUNTERS);
 
   always_comb begin
-    case (word_addr)
-      REG_ID, REG_BUILD, REG_CTRL, REG_STATUS, REG_INT_ENABLE, REG_INT_STATUS, REG_ERR_INFO,
-      REG_Q_BASE_LO, REG_Q_BASE_HI, REG_Q_STRIDE, REG_Q_COUNT, REG_M_BASE_LO, REG_M_BASE_HI,
-      REG_M_COUNT, REG_R_BASE_LO, REG_R_BASE_HI, REG_RATIO:
-      mapped = 1'b1;
-      default: mapped = in_counter;
-    endcase
+    mapped = in_counter;
+    if (in_low) begin
+      case (low_index)
+        REG_ID[WORD_LSB+:INDEX_W], REG_BUILD[WORD_LSB+:INDEX_W], REG_CTRL[WORD_LSB+:INDEX_W],
+        REG_STATUS[WORD_LSB+:INDEX_W], REG_INT_ENABLE[WORD_LSB+:INDEX_W],
+        REG_INT_STATUS[WORD_LSB+:INDEX_W], REG_ERR_INFO[WORD_LSB+:INDEX_W],
+        REG_Q_BASE_LO[WORD_LSB+:INDEX_W], REG_Q_BASE_HI[WORD_LSB+:INDEX_W],
+        REG_Q_STRIDE[WORD_LSB+:INDEX_W], REG_Q_COUNT[WORD_LSB+:INDEX_W],
+        REG_M_BASE_LO[WORD_LSB+:INDEX_W], REG_M_BASE_HI[WORD_LSB+:INDEX_W],
+        REG_M_COUNT[WORD_LSB+:INDEX_W], REG_R_BASE_LO[WORD_LSB+:INDEX_W],
+        REG_R_BASE_HI[WORD_LSB+:INDEX_W], REG_RATIO[WORD_LSB+:INDEX_W]:
+        mapped = 1'b1;
+        default: mapped = 1'b0;
+      endcase
+    end
   end
 
   // PREADY follows the reset input, so an access in the first clock after reset completes at once.
@@ -101,22 +119,25 @@ module skr_match_regs
   logic [31:0] staged_new;
   logic staged_write;
 
-  assign staged_write = wr_access && (word_addr inside {REG_Q_BASE_LO, REG_Q_BASE_HI,
-      REG_Q_STRIDE, REG_Q_COUNT, REG_M_BASE_LO, REG_M_BASE_HI, REG_M_COUNT, REG_R_BASE_LO,
-      REG_R_BASE_HI, REG_RATIO});
+  assign staged_write = wr_access && in_low && (low_index inside {
+      REG_Q_BASE_LO[WORD_LSB+:INDEX_W], REG_Q_BASE_HI[WORD_LSB+:INDEX_W],
+      REG_Q_STRIDE[WORD_LSB+:INDEX_W], REG_Q_COUNT[WORD_LSB+:INDEX_W],
+      REG_M_BASE_LO[WORD_LSB+:INDEX_W], REG_M_BASE_HI[WORD_LSB+:INDEX_W],
+      REG_M_COUNT[WORD_LSB+:INDEX_W], REG_R_BASE_LO[WORD_LSB+:INDEX_W],
+      REG_R_BASE_HI[WORD_LSB+:INDEX_W], REG_RATIO[WORD_LSB+:INDEX_W]});
 
   always_comb begin
-    case (word_addr)
-      REG_Q_BASE_LO: staged_old = staged_r.query_base[31:0];
-      REG_Q_BASE_HI: staged_old = 32'(staged_r.query_base[AXI_ADDR_W-1:32]);
-      REG_Q_STRIDE: staged_old = 32'(staged_r.query_stride);
-      REG_Q_COUNT: staged_old = 32'(staged_r.query_count);
-      REG_M_BASE_LO: staged_old = staged_r.map_base[31:0];
-      REG_M_BASE_HI: staged_old = 32'(staged_r.map_base[AXI_ADDR_W-1:32]);
-      REG_M_COUNT: staged_old = 32'(staged_r.map_count);
-      REG_R_BASE_LO: staged_old = staged_r.result_base[31:0];
-      REG_R_BASE_HI: staged_old = 32'(staged_r.result_base[AXI_ADDR_W-1:32]);
-      REG_RATIO: staged_old = 32'(staged_r.ratio);
+    case (low_index)
+      REG_Q_BASE_LO[WORD_LSB+:INDEX_W]: staged_old = staged_r.query_base[31:0];
+      REG_Q_BASE_HI[WORD_LSB+:INDEX_W]: staged_old = 32'(staged_r.query_base[AXI_ADDR_W-1:32]);
+      REG_Q_STRIDE[WORD_LSB+:INDEX_W]: staged_old = 32'(staged_r.query_stride);
+      REG_Q_COUNT[WORD_LSB+:INDEX_W]: staged_old = 32'(staged_r.query_count);
+      REG_M_BASE_LO[WORD_LSB+:INDEX_W]: staged_old = staged_r.map_base[31:0];
+      REG_M_BASE_HI[WORD_LSB+:INDEX_W]: staged_old = 32'(staged_r.map_base[AXI_ADDR_W-1:32]);
+      REG_M_COUNT[WORD_LSB+:INDEX_W]: staged_old = 32'(staged_r.map_count);
+      REG_R_BASE_LO[WORD_LSB+:INDEX_W]: staged_old = staged_r.result_base[31:0];
+      REG_R_BASE_HI[WORD_LSB+:INDEX_W]: staged_old = 32'(staged_r.result_base[AXI_ADDR_W-1:32]);
+      REG_RATIO[WORD_LSB+:INDEX_W]: staged_old = 32'(staged_r.ratio);
       default: staged_old = '0;
     endcase
   end
@@ -127,17 +148,20 @@ module skr_match_regs
     if (!i_rst_n) begin
       staged_r <= '0;
     end else if (staged_write) begin
-      case (word_addr)
-        REG_Q_BASE_LO: staged_r.query_base[31:0] <= staged_new;
-        REG_Q_BASE_HI: staged_r.query_base[AXI_ADDR_W-1:32] <= staged_new[ADDR_HI_W-1:0];
-        REG_Q_STRIDE: staged_r.query_stride <= staged_new[STRIDE_W-1:0];
-        REG_Q_COUNT: staged_r.query_count <= staged_new[QUERY_COUNT_W-1:0];
-        REG_M_BASE_LO: staged_r.map_base[31:0] <= staged_new;
-        REG_M_BASE_HI: staged_r.map_base[AXI_ADDR_W-1:32] <= staged_new[ADDR_HI_W-1:0];
-        REG_M_COUNT: staged_r.map_count <= staged_new[MAP_COUNT_W-1:0];
-        REG_R_BASE_LO: staged_r.result_base[31:0] <= staged_new;
-        REG_R_BASE_HI: staged_r.result_base[AXI_ADDR_W-1:32] <= staged_new[ADDR_HI_W-1:0];
-        REG_RATIO: staged_r.ratio <= staged_new[RATIO_W-1:0];
+      case (low_index)
+        REG_Q_BASE_LO[WORD_LSB+:INDEX_W]: staged_r.query_base[31:0] <= staged_new;
+        REG_Q_BASE_HI[WORD_LSB+:INDEX_W]:
+        staged_r.query_base[AXI_ADDR_W-1:32] <= staged_new[ADDR_HI_W-1:0];
+        REG_Q_STRIDE[WORD_LSB+:INDEX_W]: staged_r.query_stride <= staged_new[STRIDE_W-1:0];
+        REG_Q_COUNT[WORD_LSB+:INDEX_W]: staged_r.query_count <= staged_new[QUERY_COUNT_W-1:0];
+        REG_M_BASE_LO[WORD_LSB+:INDEX_W]: staged_r.map_base[31:0] <= staged_new;
+        REG_M_BASE_HI[WORD_LSB+:INDEX_W]:
+        staged_r.map_base[AXI_ADDR_W-1:32] <= staged_new[ADDR_HI_W-1:0];
+        REG_M_COUNT[WORD_LSB+:INDEX_W]: staged_r.map_count <= staged_new[MAP_COUNT_W-1:0];
+        REG_R_BASE_LO[WORD_LSB+:INDEX_W]: staged_r.result_base[31:0] <= staged_new;
+        REG_R_BASE_HI[WORD_LSB+:INDEX_W]:
+        staged_r.result_base[AXI_ADDR_W-1:32] <= staged_new[ADDR_HI_W-1:0];
+        REG_RATIO[WORD_LSB+:INDEX_W]: staged_r.ratio <= staged_new[RATIO_W-1:0];
         default: ;
       endcase
     end
@@ -157,7 +181,10 @@ module skr_match_regs
 
   // JOB STATE
   // BUSY covers the check and the job. A stop during the check is kept until
-  // the check decides, and a stop in the deciding clock counts as well.
+  // the check decides, and a stop in the deciding clock counts as well. A
+  // stop that reaches the sequencer after it has committed to the end of a
+  // complete job still makes the outcome a stop, since it came while BUSY
+  // read 1. Only a stop in the clock the job ends is ignored.
   logic checking_r;
   logic running_r;
   logic stop_pending_r;
@@ -171,6 +198,8 @@ module skr_match_regs
   logic refuse;
   logic job_start_r;
   logic stop_r;
+  logic stop_sent_r;
+  logic job_stop;
   logic job_end;
 
   assign busy = checking_r || running_r;
@@ -182,6 +211,7 @@ module skr_match_regs
   assign accept = check_pass && !check_stopped;
   assign refuse = check_done && (check_code != CFG_OK);
   assign job_end = (running_r && i_job_done) || check_stopped;
+  assign job_stop = stop_request && running_r && !i_job_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -190,9 +220,12 @@ module skr_match_regs
       stop_pending_r <= 1'b0;
       job_start_r    <= 1'b0;
       stop_r         <= 1'b0;
+      stop_sent_r    <= 1'b0;
     end else begin
       job_start_r <= accept;
-      stop_r      <= stop_request && running_r;
+      stop_r      <= job_stop;
+      if (accept) stop_sent_r <= 1'b0;
+      else if (job_stop) stop_sent_r <= 1'b1;
       if (start_take) checking_r <= 1'b1;
       else if (check_done) checking_r <= 1'b0;
       if (accept) running_r <= 1'b1;
@@ -230,7 +263,12 @@ module skr_match_regs
   cfg_code_e cfg_code_r;
   outcome_e end_outcome;
 
-  assign end_outcome = check_stopped ? OUTCOME_STOPPED : i_job_outcome;
+  always_comb begin
+    end_outcome = i_job_outcome;
+    if (check_stopped || (stop_sent_r && (i_job_outcome == OUTCOME_COMPLETE))) begin
+      end_outcome = OUTCOME_STOPPED;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -296,18 +334,17 @@ module skr_match_regs
   // COUNTERS
   // Events are registered before the add. The job ends a few clocks after
   // its last event, so every counter is final when DONE reads 1.
-  logic [NUM_COUNTERS-1:0][COUNT_W-1:0] count_r;
-  logic [NUM_COUNTERS-1:0][COUNT_W-1:0] count_inc_r;
-  logic [NUM_COUNTERS-1:0][COUNT_W-1:0] count_inc;
+  logic [NUM_COUNTERS-1:0][INC_W-1:0] count_inc_r;
+  logic [NUM_COUNTERS-1:0][INC_W-1:0] count_inc;
 
   always_comb begin
     count_inc = '0;
-    count_inc[CNT_RESULTS] = COUNT_W'(i_cnt_results);
-    count_inc[CNT_PASSED] = COUNT_W'(i_cnt_passed);
-    count_inc[CNT_PASSES] = COUNT_W'(i_cnt_pass);
-    count_inc[CNT_BUSY_CLOCKS] = COUNT_W'(running_r);
-    count_inc[CNT_RUN_CLOCKS] = COUNT_W'(i_cnt_run);
-    count_inc[CNT_ARRAY_BEATS] = COUNT_W'(i_cnt_beat);
+    count_inc[CNT_RESULTS] = INC_W'(i_cnt_results);
+    count_inc[CNT_PASSED] = INC_W'(i_cnt_passed);
+    count_inc[CNT_PASSES] = INC_W'(i_cnt_pass);
+    count_inc[CNT_BUSY_CLOCKS] = INC_W'(running_r);
+    count_inc[CNT_RUN_CLOCKS] = INC_W'(i_cnt_run);
+    count_inc[CNT_ARRAY_BEATS] = INC_W'(i_cnt_beat);
   end
 
   always_ff @(posedge i_clk) begin
@@ -315,16 +352,47 @@ module skr_match_regs
     else count_inc_r <= count_inc;
   end
 
-  // The add of a clock that accepts a start carries nothing of the last job,
-  // because that job ended before the START access.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || accept || check_stopped) begin
-      count_r <= '0;
-    end else begin
-      for (int index = 0; index < NUM_COUNTERS; index++) begin
-        count_r[index] <= count_r[index] + count_inc_r[index];
+  // Each counter adds in two halves. The high half keeps its successor in a
+  // register of its own, so a carry out of the low half only picks it, and
+  // no add spans all 32 bits. The add of a clock that accepts a start
+  // carries nothing of the last job, because that job ended before the START
+  // access.
+  localparam int unsigned HALF_W = COUNT_W / 2;
+
+  logic [NUM_COUNTERS-1:0][COUNT_W-1:0] count_r;
+  logic count_clear;
+
+  assign count_clear = accept || check_stopped;
+
+  for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
+    logic [HALF_W-1:0] low_r;
+    logic [HALF_W-1:0] high_r;
+    logic [HALF_W-1:0] high_next_r;  // high_r + 1
+    logic [  HALF_W:0] low_sum;
+
+    assign low_sum = {1'b0, low_r} + (HALF_W + 1)'(count_inc_r[index]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || count_clear) begin
+        low_r       <= '0;
+        high_r      <= '0;
+        high_next_r <= HALF_W'(1);
+      end else begin
+        low_r <= low_sum[HALF_W-1:0];
+        if (low_sum[HALF_W]) begin
+          high_r      <= high_next_r;
+          high_next_r <= high_next_r + 1'b1;
+        end
       end
     end
+
+    assign count_r[index] = {high_r, low_r};
+
+`ifndef SYNTHESIS
+    a_successor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) high_next_r == high_r + 1'b1)
+    else $error("skr_match_regs: counter %0d lost its high successor", index);
+`endif
   end
 
   // READ DATA
@@ -347,27 +415,30 @@ module skr_match_regs
     build[BUILD_SLOTS_LSB+:8] = 8'(NUM_SLOTS);
   end
 
+  logic [31:0] low_rdata;
+  logic [31:0] counter_rdata;
+
   always_comb begin
-    rdata = '0;
-    case (word_addr)
-      REG_ID: rdata = ID_VALUE;
-      REG_BUILD: rdata = build;
-      REG_STATUS: rdata = status;
-      REG_INT_ENABLE: rdata = 32'(int_enable_r);
-      REG_INT_STATUS: rdata = 32'(int_status_r);
-      REG_ERR_INFO: rdata = 32'(err_r);
-      REG_Q_BASE_LO, REG_Q_BASE_HI, REG_Q_STRIDE, REG_Q_COUNT, REG_M_BASE_LO, REG_M_BASE_HI,
-      REG_M_COUNT, REG_R_BASE_LO, REG_R_BASE_HI, REG_RATIO:
-      rdata = staged_old;
-      default: begin
-        if (in_counter) begin
-          for (int index = 0; index < NUM_COUNTERS; index++) begin
-            if (32'(counter_sel) == index) rdata = count_r[index];
-          end
-        end
-      end
+    low_rdata = '0;
+    case (low_index)
+      REG_ID[WORD_LSB+:INDEX_W]: low_rdata = ID_VALUE;
+      REG_BUILD[WORD_LSB+:INDEX_W]: low_rdata = build;
+      REG_STATUS[WORD_LSB+:INDEX_W]: low_rdata = status;
+      REG_INT_ENABLE[WORD_LSB+:INDEX_W]: low_rdata = 32'(int_enable_r);
+      REG_INT_STATUS[WORD_LSB+:INDEX_W]: low_rdata = 32'(int_status_r);
+      REG_ERR_INFO[WORD_LSB+:INDEX_W]: low_rdata = 32'(err_r);
+      default: low_rdata = staged_old;
     endcase
   end
+
+  always_comb begin
+    counter_rdata = '0;
+    for (int index = 0; index < NUM_COUNTERS; index++) begin
+      if (32'(counter_sel) == index) counter_rdata = count_r[index];
+    end
+  end
+
+  assign rdata = in_low ? low_rdata : (in_counter ? counter_rdata : '0);
 
   assign o_prdata = rd_access ? rdata : '0;
 
