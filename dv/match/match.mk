@@ -61,12 +61,13 @@ MATCH_STOPS := stop_load stop_run stop_drain stop_write
 MATCH_RESETS := reset_load reset_run reset_drain reset_write
 MATCH_TESTS := regs irq refuse sets_edges sets_pass sets_multi sets_sift sets_planted sets_planted_harsh \
   sets_ratio sets_ties sets_pages sets_top_end sets_n3000 back_to_back \
-  read_error_query_p0 read_error_map_p0 read_error_query_p1 read_error_map_p1 \
+  read_error_query_p0 read_error_map_p0 read_error_query_p1 read_error_map_p1 read_error_ahead \
   write_error_first write_error_middle write_error_last $(MATCH_STOPS) end_start start_busy \
-  start_stop staged stop_checking start_checking meet_end_stop meet_end_w1c $(MATCH_RESETS) \
+  start_stop staged stop_checking start_checking meet_end_stop meet_end_w1c meet_end_stop_minus1 \
+  meet_end_stop_minus2 $(MATCH_RESETS) \
   multipass_slow random random_harsh \
   regs_s refuse_s sets_edges_s sets_multi_s sets_planted_s sets_planted_harsh_s sets_ratio_s \
-  sets_pages_s read_error_map_p1_s write_error_middle_s stop_run_s stop_drain_s end_start_s \
+  sets_pages_s read_error_map_p1_s read_error_ahead_s write_error_middle_s stop_run_s stop_drain_s end_start_s \
   reset_write_s multipass_slow_s random_s
 
 MATCH_ARGS.regs := +TEST=regs
@@ -90,6 +91,8 @@ MATCH_ARGS.read_error_query_p0 := +TEST=read_error +SETS=rand_q576_n257 +WHERE=q
 MATCH_ARGS.read_error_map_p0 := +TEST=read_error +SETS=rand_q576_n257 +WHERE=map +PASS=0
 MATCH_ARGS.read_error_query_p1 := +TEST=read_error +SETS=rand_q576_n257 +WHERE=query +PASS=1
 MATCH_ARGS.read_error_map_p1 := +TEST=read_error +SETS=rand_q576_n257 +WHERE=map +PASS=1
+# Sweeps of a two-entry map run ahead of the loads, and the error hits sweep 4.
+MATCH_ARGS.read_error_ahead := +TEST=read_error +SETS=rand_q4096_n2 +WHERE=map +PASS=4
 MATCH_ARGS.write_error_first := +TEST=write_error +SETS=planted +WHICH=first
 MATCH_ARGS.write_error_middle := +TEST=write_error +SETS=rand_q513_n257 +WHICH=middle +TRAFFIC=harsh
 MATCH_ARGS.write_error_last := +TEST=write_error +SETS=planted +WHICH=last
@@ -107,6 +110,8 @@ MATCH_ARGS.random_harsh := +TEST=random +JOBS=4 +TRAFFIC=harsh
 MATCH_ARGS.random_s := +TEST=random +JOBS=6
 MATCH_ARGS.meet_end_stop := +TEST=meet_end +SETS=rand_q64_n257 +WHICH=stop
 MATCH_ARGS.meet_end_w1c := +TEST=meet_end +SETS=rand_q64_n257 +WHICH=w1c
+MATCH_ARGS.meet_end_stop_minus1 := +TEST=meet_end +SETS=rand_q64_n257 +WHICH=stop_minus1
+MATCH_ARGS.meet_end_stop_minus2 := +TEST=meet_end +SETS=rand_q64_n257 +WHICH=stop_minus2
 # Passes of U = 8 and U = 1 behind slow memory, under the cycle watchdog.
 MATCH_ARGS.multipass_slow := +TEST=sets +SETS=rand_q576_n257 +TRAFFIC=slow
 
@@ -119,6 +124,7 @@ MATCH_ARGS.sets_planted_harsh_s := +TEST=sets +SETS=planted,ratio_zero +TRAFFIC=
 MATCH_ARGS.sets_ratio_s := +TEST=sets +SETS=ratio_equal,ratio_max,ties
 MATCH_ARGS.sets_pages_s := +TEST=sets +SETS=pages
 MATCH_ARGS.read_error_map_p1_s := +TEST=read_error +SETS=rand_q40_n257 +WHERE=map +PASS=1
+MATCH_ARGS.read_error_ahead_s := +TEST=read_error +SETS=rand_q128_n2 +WHERE=map +PASS=4
 MATCH_ARGS.write_error_middle_s := +TEST=write_error +SETS=rand_q40_n257 +WHICH=middle
 MATCH_ARGS.stop_run_s := +TEST=stop +SETS=rand_q65_n257 +PHASE=run
 MATCH_ARGS.stop_drain_s := +TEST=stop +SETS=rand_q65_n257 +PHASE=drain

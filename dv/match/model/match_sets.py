@@ -198,6 +198,10 @@ def sets(model_lib):
     for queries in (1, 7, 8, 9, 40, 63, 64, 65, 512, 513, 576, 1100):
         random_set(queries, 2 if queries == 1 else 257)
     random_set(24, 3000)
+    # A map of two entries, so sweeps run passes ahead of the loads: eight
+    # passes in the shipped and in the small build.
+    random_set(4096, 2)
+    random_set(128, 2)
     random_set(3, 131071)
     random_set(520, 4096)
     random_set(1024, 4096)

@@ -826,37 +826,43 @@ task automatic test_start_checking(input string name);
 endtask
 
 // REQUESTS THAT MEET THE END OF A JOB
-// The job runs once for its length, and again with a STOP or a W1C of
-// INT_STATUS.DONE at the edge it ends. The STOP is ignored and the bit
-// stays set.
+// The job runs once for its length, and again with a request at an edge
+// counted from that end: a STOP or a W1C of INT_STATUS.DONE at the end
+// itself, where the STOP is ignored and the bit stays set, or a STOP one
+// or two clocks before it, which still stops the job.
 task automatic test_meet_end(input string name, input string kind);
   match_job_t job;
   int slot = slot_of(job_number);
   longint length;
+  int lead = 0;
   int unsigned tickets[$];
+  logic [11:0] addr = kind == "w1c" ? REG_INT_STATUS : REG_CTRL;
+  logic [31:0] data = kind == "w1c" ? 32'h1 << INT_DONE : 32'h1 << CTRL_STOP;
+  string what;
+  if (kind == "stop_minus1") lead = 1;
+  if (kind == "stop_minus2") lead = 2;
+  what = kind == "w1c" ? "W1C of INT_STATUS.DONE in the clock the job ends" :
+      $sformatf("STOP %0d clocks before the job ends", lead);
   prepare_set(name, slot, job);
   for (int round = 0; round < 2; round++) begin
     prepare_again(job, slot);
     write_job(job);
     start_job(job, slot, 0, 1, replay_seed);
-    if (round == 1) begin
-      if (kind == "stop")
-        tickets.push_back(
-            skr_tb_apb::post(
-            APB_TIMED, 1, REG_CTRL, 32'h1 << CTRL_STOP, 4'hF, int'(start_edge + length)));
-      else
-        tickets.push_back(
-            skr_tb_apb::post(
-            APB_TIMED, 1, REG_INT_STATUS, 32'h1 << INT_DONE, 4'hF, int'(start_edge + length)));
-    end
+    if (round == 1)
+      tickets.push_back(skr_tb_apb::post(
+                        APB_TIMED, 1, addr, data, 4'hF, int'(start_edge + length - lead)));
     wait_end();
     collect_writes(tickets);
-    if (round == 1) check_equal(end_edge - start_edge, length, {kind, ": end of the repeated run"});
-    length = end_edge - start_edge;
-    check_end(job, slot, OUTCOME_COMPLETE, int'(job.query_count), 0,
-              round == 0 ? "first run" :
-              kind == "stop" ? "STOP in the clock the job ends" :
-              "W1C of INT_STATUS.DONE in the clock the job ends");
+    if (round == 0) begin
+      length = end_edge - start_edge;
+      check_end(job, slot, OUTCOME_COMPLETE, int'(job.query_count), 0, "first run");
+    end else if (lead == 0) begin
+      check_equal(end_edge - start_edge, length, {what, ": end of the repeated run"});
+      check_end(job, slot, OUTCOME_COMPLETE, int'(job.query_count), 0, what);
+    end else begin
+      // every result is out by then
+      check_end(job, slot, OUTCOME_STOPPED, int'(job.query_count), 0, what);
+    end
     u_check.close_job();
   end
 endtask
