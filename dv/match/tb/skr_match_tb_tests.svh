@@ -867,6 +867,39 @@ task automatic test_meet_end(input string name, input string kind);
   end
 endtask
 
+// Every counter holds its value from the first clock after a job ends. The
+// job runs again for each counter, which is read at that clock and later.
+task automatic test_counters_at_end(input string name);
+  match_job_t job;
+  int slot = slot_of(job_number);
+  longint length;
+  int unsigned ticket;
+  logic [31:0] early;
+  logic [31:0] value;
+  logic [11:0] addr;
+  bit error, ready_first;
+  prepare_set(name, slot, job);
+  for (int round = 0; round <= NUM_COUNTERS; round++) begin
+    addr = REG_CNT_RESULTS + 12'(4 * (round - 1));
+    prepare_again(job, slot);
+    write_job(job);
+    start_job(job, slot, 0, 1, replay_seed);
+    if (round > 0)
+      ticket = skr_tb_apb::post(APB_TIMED, 0, addr, 0, 0, int'(start_edge + length + 1));
+    wait_end();
+    if (round > 0) begin
+      check_equal(end_edge - start_edge, length, "end of the repeated run");
+      skr_tb_apb::collect(ticket, early, error, ready_first);
+      reg_read(addr, value);
+      check_equal(early, value, $sformatf(
+                  "counter 0x%03h in the first clock after the end and later", addr));
+    end
+    length = end_edge - start_edge;
+    check_end(job, slot, OUTCOME_COMPLETE, int'(job.query_count), 0, "counters after the end");
+    u_check.close_job();
+  end
+endtask
+
 // A STOP while the START is checked ends the job with outcome 1 and no result.
 task automatic test_stop_checking(input string name);
   match_job_t job;
@@ -1054,6 +1087,7 @@ initial begin
     "meet_end": test_meet_end(sets, which);
     "stop_checking": test_stop_checking(sets);
     "start_checking": test_start_checking(sets);
+    "counters_at_end": test_counters_at_end(sets);
     "random": test_random(jobs);
     "perf": test_perf(sets, perf_label);
     default: check(0, {"unknown test ", test_name});
