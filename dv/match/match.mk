@@ -64,7 +64,7 @@ MATCH_TESTS := regs irq refuse sets_edges sets_pass sets_multi sets_sift sets_pl
   read_error_query_p0 read_error_map_p0 read_error_query_p1 read_error_map_p1 read_error_ahead \
   write_error_first write_error_middle write_error_last $(MATCH_STOPS) end_start start_busy \
   start_stop staged stop_checking start_checking meet_end_stop meet_end_w1c meet_end_stop_minus1 \
-  meet_end_stop_minus2 counters_at_end $(MATCH_RESETS) \
+  meet_end_stop_minus2 counters_at_end stop_with_error $(MATCH_RESETS) \
   multipass_slow random random_harsh \
   regs_s refuse_s sets_edges_s sets_multi_s sets_planted_s sets_planted_harsh_s sets_ratio_s \
   sets_pages_s read_error_map_p1_s read_error_ahead_s write_error_middle_s stop_run_s stop_drain_s end_start_s \
@@ -113,6 +113,7 @@ MATCH_ARGS.meet_end_w1c := +TEST=meet_end +SETS=rand_q64_n257 +WHICH=w1c
 MATCH_ARGS.meet_end_stop_minus1 := +TEST=meet_end +SETS=rand_q64_n257 +WHICH=stop_minus1
 MATCH_ARGS.meet_end_stop_minus2 := +TEST=meet_end +SETS=rand_q64_n257 +WHICH=stop_minus2
 MATCH_ARGS.counters_at_end := +TEST=counters_at_end +SETS=rand_q64_n257
+MATCH_ARGS.stop_with_error := +TEST=stop_with_error +SETS=rand_q64_n257
 # Passes of U = 8 and U = 1 behind slow memory, under the cycle watchdog.
 MATCH_ARGS.multipass_slow := +TEST=sets +SETS=rand_q576_n257 +TRAFFIC=slow
 

@@ -667,6 +667,49 @@ task automatic test_stop(input string name, input string phase);
   replay_job(job, slot, upset, OUTCOME_STOPPED, -1, 0, 1, {"stop in ", phase});
 endtask
 
+// A STOP whose access phase meets the read error's R beat. The job ends
+// with outcome 1 or 2, and AXI_READ is set either way.
+task automatic test_stop_with_error(input string name);
+  match_job_t job;
+  int slot = slot_of(job_number);
+  upset_t upset = '{kind: "read_error", default: 0};
+  longint error_edge = -1;
+  int unsigned ticket;
+  logic [31:0] status;
+  logic [31:0] ignored;
+  bit error, ready_first;
+  prepare_set(name, slot, job);
+  upset.error_low   = job.map_base + 128 * longint'(job.map_count / 2) + 32;
+  upset.error_touch = 1;
+  for (int round = 0; round < 2; round++) begin
+    prepare_again(job, slot);
+    write_job(job);
+    arm_upset(upset);
+    start_job(job, slot, 0, 1, replay_seed);
+    if (round == 1)
+      ticket = skr_tb_apb::post(
+          APB_TIMED, 1, REG_CTRL, 32'h1 << CTRL_STOP, 4'hF, int'(start_edge + error_edge)
+      );
+    // the error beat is driven after this edge and taken at the next
+    wait (u_mem.read_errors_sent > 0);
+    @(negedge clk);
+    if (round == 0) error_edge = cycle + 1 - start_edge;
+    wait_end();
+    arm_upset('{kind: "none", default: 0});
+    if (round == 1) skr_tb_apb::collect(ticket, ignored, error, ready_first);
+    reg_read(REG_STATUS, status);
+    if (round == 0)
+      check_end(job, slot, OUTCOME_READ_ERROR, 0, 32'h1 << ERR_AXI_READ, "read error in pass 0");
+    else if (status[STATUS_OUTCOME_LSB+:2] == OUTCOME_STOPPED)
+      check_end(job, slot, OUTCOME_STOPPED, -1, 32'h1 << ERR_AXI_READ, "STOP with the read error");
+    else
+      check_end(job, slot, OUTCOME_READ_ERROR, 0, 32'h1 << ERR_AXI_READ,
+                "STOP with the read error");
+    u_check.close_job();
+  end
+  run_and_check("rand_q9_n257");
+endtask
+
 // A read error on a beat of the first query of a pass, or of a map entry
 // at its reading for that pass.
 task automatic test_read_error(input string name, input string where, input int pass);
@@ -1088,6 +1131,7 @@ initial begin
     "stop_checking": test_stop_checking(sets);
     "start_checking": test_start_checking(sets);
     "counters_at_end": test_counters_at_end(sets);
+    "stop_with_error": test_stop_with_error(sets);
     "random": test_random(jobs);
     "perf": test_perf(sets, perf_label);
     default: check(0, {"unknown test ", test_name});
