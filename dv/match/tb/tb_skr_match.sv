@@ -112,35 +112,7 @@ module tb_skr_match;
   );
 
   // MEMORY AND CHECKER
-  skr_tb_axi_mem u_mem (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_arvalid(arvalid),
-      .o_arready(arready),
-      .i_arid   (arid),
-      .i_araddr (araddr),
-      .i_arlen  (arlen),
-      .o_rvalid (rvalid),
-      .i_rready (rready),
-      .o_rid    (rid),
-      .o_rdata  (rdata),
-      .o_rresp  (rresp),
-      .o_rlast  (rlast),
-      .i_awvalid(awvalid),
-      .o_awready(awready),
-      .i_awid   (awid),
-      .i_awaddr (awaddr),
-      .i_awlen  (awlen),
-      .i_wvalid (wvalid),
-      .o_wready (wready),
-      .i_wdata  (wdata),
-      .i_wstrb  (wstrb),
-      .i_wlast  (wlast),
-      .o_bvalid (bvalid),
-      .i_bready (bready),
-      .o_bid    (bid),
-      .o_bresp  (bresp)
-  );
+  `include "skr_tb_axi_mem_inst.svh"
 
   skr_match_tb_axi_check u_check (
       .i_clk    (clk),
