@@ -66,6 +66,7 @@ module tb_skr_match_array #(
     ready_e  ready;
     flush_e  flush;
     int      flush_pass;
+    int      flush_wait;  // clocks from the last beat to a flush in a drain, random if negative
   } plan_t;
 
   typedef struct {
@@ -227,6 +228,7 @@ module tb_skr_match_array #(
   int seed;
   int jobs_wanted;
   bit long_map_wanted;
+  plan_t plans[$];
 
   // COVER POINTS
   int cover_bubbles = 0;  // bubble clocks inside runs
@@ -236,6 +238,7 @@ module tb_skr_match_array #(
   int cover_write_gaps = 0;
   int cover_load_after_run = 0;  // store write in the clock after a last beat
   int cover_run_after_taken = 0;  // first beat in the clock after o_drain_taken
+  int cover_run_after_load = 0;  // first beat in the clock after the last store write
   int cover_tie_best = 0;  // d equal to d1
   int cover_tie_second = 0;  // d equal to d2 and not below d1
   int cover_zero_dist = 0;
@@ -255,6 +258,9 @@ module tb_skr_match_array #(
   int cover_flush_run = 0;
   int cover_flush_drain = 0;
   int cover_flush_pending = 0;  // results or a drain taken still owed at a flush
+  int cover_flush_after_last = 0;  // flush in the clock after a last beat
+  int cover_flush_handshake = 0;  // flush in a clock with valid and ready, which it wins
+  int cover_load_after_flush = 0;  // store write in the clock after a flush
   int cover_wide_index = 0;  // best or second index above 16 bits
 
   // REFERENCE
@@ -595,7 +601,8 @@ module tb_skr_match_array #(
       results_due += queries;
 
       if (plan.flush == FLUSH_DRAIN && plan.flush_pass == pass) begin
-        idle(rng.chance(30) ? rng.range(0, 2) : rng.range(3, 3 * PES));
+        if (plan.flush_wait >= 0) idle(plan.flush_wait);
+        else idle(rng.chance(30) ? rng.range(0, 2) : rng.range(3, 3 * PES));
         cover_flush_drain++;
         flush_array();
         jobs_done++;
@@ -630,6 +637,7 @@ module tb_skr_match_array #(
     pick = rng.range(0, 99);
     plan.flush = pick < 80 ? FLUSH_NONE : pick < 85 ? FLUSH_LOAD : pick < 93 ? FLUSH_RUN : FLUSH_DRAIN;
     plan.flush_pass = rng.range(0, (plan.queries - 1) / PASS_QUERIES);
+    plan.flush_wait = -1;
     return plan;
   endfunction
 
@@ -642,6 +650,8 @@ module tb_skr_match_array #(
   int      held = 0;
   logic    last_beat_before = 1'b0;
   logic    taken_before = 1'b0;
+  logic    write_before = 1'b0;
+  logic    flush_before = 1'b0;
   bcast_t  bcast_before;
 
   function automatic string nn_text(nn_t nn, logic last);
@@ -657,6 +667,7 @@ module tb_skr_match_array #(
 
   function automatic void check_drain();
     expect_t want;
+    string   where;
     if ($isunknown(drain_valid)) begin
       fail($sformatf("o_drain_valid unknown at clock %0d", clocks));
       return;
@@ -670,21 +681,23 @@ module tb_skr_match_array #(
     end
     if (drain_ready !== 1'b1 || flush === 1'b1) return;
     want = expected.pop_front();
-    if (drain === {want.nn, want.last}) passed++;
-    else
-      fail($sformatf(
-           "job %0d pass %0d query %0d at clock %0d: %s, expected %s",
-           want.job,
-           want.pass,
-           want.query,
-           clocks,
-           nn_text(
-               drain.nn, drain.last
-           ),
-           nn_text(
-               want.nn, want.last
-           )
-           ));
+    if (drain === {want.nn, want.last}) begin
+      passed++;
+      return;
+    end
+    where = $sformatf("%s (job %0d), pass %0d, query %0d", plans[want.job].name, want.job,
+                      want.pass, want.query);
+    fail($sformatf(
+         "%s at clock %0d: %s, expected %s",
+         where,
+         clocks,
+         nn_text(
+             drain.nn, drain.last
+         ),
+         nn_text(
+             want.nn, want.last
+         )
+         ));
   endfunction
 
   function automatic void check_taken();
@@ -715,8 +728,11 @@ module tb_skr_match_array #(
       cover_slot_full_rate++;
       if (bcast.entry == 1) cover_fresh_full_rate++;
     end
+    if (store_wr.valid && flush_before) cover_load_after_flush++;
     if (flush) begin
       if (expected.size() > 0 || taken_owed > 0) cover_flush_pending++;
+      if (last_beat_before) cover_flush_after_last++;
+      if (drain_valid === 1'b1 && drain_ready === 1'b1) cover_flush_handshake++;
       expected.delete();
       taken_owed = 0;
     end
@@ -725,7 +741,11 @@ module tb_skr_match_array #(
       foreach (run_expect[index]) expected.push_back(run_expect[index]);
       taken_owed++;
     end
+    if (bcast.valid && bcast.first && bcast.slot == 0 && bcast.beat == 0 && write_before)
+      cover_run_after_load++;
     last_beat_before = bcast.valid && bcast.last;
+    write_before = store_wr.valid;
+    flush_before = flush;
     taken_before = drain_taken === 1'b1;
     bcast_before = bcast;
   endfunction
@@ -748,6 +768,7 @@ module tb_skr_match_array #(
     covers["write gaps"] = cover_write_gaps;
     covers["loads right after a run"] = cover_load_after_run;
     covers["runs right after a drain taken"] = cover_run_after_taken;
+    covers["runs right after a load"] = cover_run_after_load;
     covers["ties with d1"] = cover_tie_best;
     covers["ties with d2"] = cover_tie_second;
     covers["zero distances"] = cover_zero_dist;
@@ -758,7 +779,7 @@ module tb_skr_match_array #(
     covers["passes of 1 query"] = cover_queries_one;
     covers["passes of P - 1 queries"] = cover_queries_pe_below;
     covers["passes of P queries"] = cover_queries_pe;
-    covers["passes of P + 1 queries"] = cover_queries_pe_above;
+    if (SLOTS > 1) covers["passes of P + 1 queries"] = cover_queries_pe_above;
     covers["passes of P x S queries"] = cover_queries_full;
     covers["passes of 2 entries"] = cover_entries_two;
     covers["passes of one slot row"] = cover_rows_one;
@@ -767,6 +788,9 @@ module tb_skr_match_array #(
     covers["flushes in a run"] = cover_flush_run;
     covers["flushes in a drain"] = cover_flush_drain;
     covers["flushes with results owed"] = cover_flush_pending;
+    covers["flushes right after a last beat"] = cover_flush_after_last;
+    covers["flushes with a handshake"] = cover_flush_handshake;
+    covers["loads right after a flush"] = cover_load_after_flush;
     if (long_map_wanted) covers["indices above 16 bits"] = cover_wide_index;
     $display("tb_skr_match_array: %0d x %0d build, %0d jobs, %0d passes, %0d clocks", PES, SLOTS,
              jobs_done, passes_done, clocks);
@@ -780,86 +804,240 @@ module tb_skr_match_array #(
     $finish;
   endfunction
 
-  // DIRECTED JOBS
-  function automatic plan_t directed_plan(string name, int queries, int entries, data_e data,
-                                          bubble_e bubbles, bit write_gaps, ready_e ready,
-                                          flush_e flush = FLUSH_NONE, int flush_pass = 0);
-    plan_t plan;
-    plan.name = name;
-    plan.queries = queries;
-    plan.entries = entries;
-    plan.data = data;
-    plan.bubbles = bubbles;
-    plan.write_gaps = write_gaps;
-    plan.eager = !write_gaps;
-    plan.ready = ready;
-    plan.flush = flush;
-    plan.flush_pass = flush_pass;
-    return plan;
-  endfunction
-
   // MAIN
   initial begin
-    plan_t plans[$];
+    // Directed jobs, then the longest map where asked for, then random jobs
+    plan_t directed[] = '{
+        '{
+            name: "one query, two entries",
+            queries: 1,
+            entries: 2,
+            data: DATA_RANDOM,
+            bubbles: BUBBLE_NONE,
+            write_gaps: 0,
+            eager: 1,
+            ready: READY_FREE,
+            flush: FLUSH_NONE,
+            flush_pass: 0,
+            flush_wait: -1
+        },
+        '{
+            name: "P - 1 queries",
+            queries: PES - 1,
+            entries: 3,
+            data: DATA_RANDOM,
+            bubbles: BUBBLE_LIGHT,
+            write_gaps: 1,
+            eager: 0,
+            ready: READY_RANDOM,
+            flush: FLUSH_NONE,
+            flush_pass: 0,
+            flush_wait: -1
+        },
+        '{
+            name: "P queries at full rate",
+            queries: PES,
+            entries: 12,
+            data: DATA_TIES,
+            bubbles: BUBBLE_NONE,
+            write_gaps: 0,
+            eager: 1,
+            ready: READY_FREE,
+            flush: FLUSH_NONE,
+            flush_pass: 0,
+            flush_wait: -1
+        },
+        '{
+            name: "P + 1 queries equal to entries",
+            queries: PES + 1,
+            entries: 5,
+            data: DATA_MATCH,
+            bubbles: BUBBLE_HEAVY,
+            write_gaps: 1,
+            eager: 0,
+            ready: READY_PAUSES,
+            flush: FLUSH_NONE,
+            flush_pass: 0,
+            flush_wait: -1
+        },
+        '{
+            name: "full pass at full rate",
+            queries: PASS_QUERIES,
+            entries: 3,
+            data: DATA_TIES,
+            bubbles: BUBBLE_NONE,
+            write_gaps: 0,
+            eager: 1,
+            ready: READY_FREE,
+            flush: FLUSH_NONE,
+            flush_pass: 0,
+            flush_wait: -1
+        },
+        '{
+            name: "largest distance",
+            queries: PES + 1,
+            entries: 3,
+            data: DATA_EXTREME,
+            bubbles: BUBBLE_LIGHT,
+            write_gaps: 1,
+            eager: 0,
+            ready: READY_FREE,
+            flush: FLUSH_NONE,
+            flush_pass: 0,
+            flush_wait: -1
+        },
+        '{
+            name: "second pass ends while the first drains",
+            queries: PASS_QUERIES + PES + 1,
+            entries: 2,
+            data: DATA_MIXED,
+            bubbles: BUBBLE_NONE,
+            write_gaps: 0,
+            eager: 1,
+            ready: READY_SLOW,
+            flush: FLUSH_NONE,
+            flush_pass: 0,
+            flush_wait: -1
+        },
+        '{
+            name: "flush in a run",
+            queries: PES + 1,
+            entries: 6,
+            data: DATA_RANDOM,
+            bubbles: BUBBLE_LIGHT,
+            write_gaps: 1,
+            eager: 0,
+            ready: READY_RANDOM,
+            flush: FLUSH_RUN,
+            flush_pass: 0,
+            flush_wait: -1
+        },
+        '{
+            name: "queries after a flush in a run",
+            queries: 3,
+            entries: 2,
+            data: DATA_MATCH,
+            bubbles: BUBBLE_HEAVY,
+            write_gaps: 0,
+            eager: 1,
+            ready: READY_FREE,
+            flush: FLUSH_NONE,
+            flush_pass: 0,
+            flush_wait: -1
+        },
+        '{
+            name: "flush in a slow drain",
+            queries: PASS_QUERIES,
+            entries: 2,
+            data: DATA_MIXED,
+            bubbles: BUBBLE_NONE,
+            write_gaps: 0,
+            eager: 1,
+            ready: READY_SLOW,
+            flush: FLUSH_DRAIN,
+            flush_pass: 0,
+            flush_wait: -1
+        },
+        '{
+            name: "queries after a flush in a drain",
+            queries: PES,
+            entries: 4,
+            data: DATA_TIES,
+            bubbles: BUBBLE_BURST,
+            write_gaps: 1,
+            eager: 1,
+            ready: READY_PAUSES,
+            flush: FLUSH_NONE,
+            flush_pass: 0,
+            flush_wait: -1
+        },
+        '{
+            name: "flush in a free drain",
+            queries: PASS_QUERIES,
+            entries: 2,
+            data: DATA_RANDOM,
+            bubbles: BUBBLE_NONE,
+            write_gaps: 0,
+            eager: 1,
+            ready: READY_FREE,
+            flush: FLUSH_DRAIN,
+            flush_pass: 0,
+            flush_wait: PES / 2 + 8
+        },
+        '{
+            name: "flush right after the last beat",
+            queries: PES + 1,
+            entries: 3,
+            data: DATA_MATCH,
+            bubbles: BUBBLE_LIGHT,
+            write_gaps: 0,
+            eager: 1,
+            ready: READY_FREE,
+            flush: FLUSH_DRAIN,
+            flush_pass: 0,
+            flush_wait: 0
+        },
+        '{
+            name: "flush in a load",
+            queries: PES + 1,
+            entries: 2,
+            data: DATA_RANDOM,
+            bubbles: BUBBLE_NONE,
+            write_gaps: 1,
+            eager: 1,
+            ready: READY_FREE,
+            flush: FLUSH_LOAD,
+            flush_pass: 0,
+            flush_wait: -1
+        },
+        '{
+            name: "flush in the second run",
+            queries: PASS_QUERIES + 1,
+            entries: 2,
+            data: DATA_RANDOM,
+            bubbles: BUBBLE_LIGHT,
+            write_gaps: 1,
+            eager: 0,
+            ready: READY_PAUSES,
+            flush: FLUSH_RUN,
+            flush_pass: 1,
+            flush_wait: -1
+        },
+        '{
+            name: "queries after a flush in the second run",
+            queries: PES - 1,
+            entries: 2,
+            data: DATA_MIXED,
+            bubbles: BUBBLE_NONE,
+            write_gaps: 0,
+            eager: 1,
+            ready: READY_FREE,
+            flush: FLUSH_NONE,
+            flush_pass: 0,
+            flush_wait: -1
+        }
+    };
+    plan_t long_map_plan = '{
+        name: "longest map",
+        queries: PES,
+        entries: MAP_MAX,
+        data: DATA_LONG,
+        bubbles: BUBBLE_NONE,
+        write_gaps: 0,
+        eager: 1,
+        ready: READY_FREE,
+        flush: FLUSH_NONE,
+        flush_pass: 0,
+        flush_wait: -1
+    };
+
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("jobs=%d", jobs_wanted)) jobs_wanted = 20;
     long_map_wanted = $test$plusargs("long_map");
     rng = new(seed);
     ready = new(rng);
-
-    plans.push_back(directed_plan(
-                    "one query, two entries", 1, 2, DATA_RANDOM, BUBBLE_NONE, 0, READY_FREE));
-    plans.push_back(directed_plan(
-                    "P - 1 queries", PES - 1, 3, DATA_RANDOM, BUBBLE_LIGHT, 1, READY_RANDOM));
-    plans.push_back(directed_plan(
-                    "P queries at full rate", PES, 12, DATA_TIES, BUBBLE_NONE, 0, READY_FREE));
-    plans.push_back(
-        directed_plan(
-        "P + 1 queries equal to entries", PES + 1, 5, DATA_MATCH, BUBBLE_HEAVY, 1, READY_PAUSES));
-    plans.push_back(directed_plan(
-                    "full pass at full rate", PASS_QUERIES, 3, DATA_TIES, BUBBLE_NONE, 0, READY_FREE
-                    ));
-    plans.push_back(directed_plan(
-                    "largest distance", PES + 1, 3, DATA_EXTREME, BUBBLE_LIGHT, 1, READY_FREE));
-    plans.push_back(directed_plan(
-                    "second pass ends while the first drains",
-                    PASS_QUERIES + PES + 1,
-                    2,
-                    DATA_MIXED,
-                    BUBBLE_NONE,
-                    0,
-                    READY_SLOW
-                    ));
-    plans.push_back(
-        directed_plan(
-        "flush in a run", PES + 1, 6, DATA_RANDOM, BUBBLE_LIGHT, 1, READY_RANDOM, FLUSH_RUN, 0));
-    plans.push_back(directed_plan(
-                    "queries after a flush in a run", 3, 2, DATA_MATCH, BUBBLE_HEAVY, 0, READY_FREE
-                    ));
-    plans.push_back(
-        directed_plan(
-        "flush in a drain", PASS_QUERIES, 2, DATA_MIXED, BUBBLE_NONE, 0, READY_SLOW, FLUSH_DRAIN, 0
-        ));
-    plans.push_back(
-        directed_plan(
-        "queries after a flush in a drain", PES, 4, DATA_TIES, BUBBLE_BURST, 1, READY_PAUSES));
-    plans.push_back(
-        directed_plan(
-        "flush in a load", PES + 1, 2, DATA_RANDOM, BUBBLE_NONE, 1, READY_FREE, FLUSH_LOAD, 0));
-    plans.push_back(directed_plan(
-                    "flush in the second run",
-                    PASS_QUERIES + 1,
-                    2,
-                    DATA_RANDOM,
-                    BUBBLE_LIGHT,
-                    1,
-                    READY_PAUSES,
-                    FLUSH_RUN,
-                    1
-                    ));
-    if (long_map_wanted)
-      plans.push_back(directed_plan(
-                      "longest map", PES, MAP_MAX, DATA_LONG, BUBBLE_NONE, 0, READY_FREE));
+    foreach (directed[index]) plans.push_back(directed[index]);
+    if (long_map_wanted) plans.push_back(long_map_plan);
     for (int number = 0; number < jobs_wanted; number++) plans.push_back(random_plan(number));
 
     // Reset with idle inputs
@@ -877,6 +1055,10 @@ module tb_skr_match_array #(
     idle(3);
 
     foreach (plans[index]) run_job(plans[index]);
+
+    // Nothing more may come out after the last flush
+    ready.set(READY_FREE);
+    idle(4 * PES + 50);
     finish_run();
   end
 
