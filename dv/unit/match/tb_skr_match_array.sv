@@ -56,17 +56,18 @@ module tb_skr_match_array #(
   } flush_e;
 
   typedef struct {
-    string   name;
-    int      queries;     // Q of the job
-    int      entries;     // N
-    data_e   data;
+    string name;
+    int queries;  // Q of the job
+    int entries;  // N
+    data_e data;
     bubble_e bubbles;
-    bit      write_gaps;
-    bit      eager;       // each load and run as early as the sequencer may start it
-    ready_e  ready;
-    flush_e  flush;
-    int      flush_pass;
-    int      flush_wait;  // clocks from the last beat to a flush in a drain, random if negative
+    bit write_gaps;
+    bit eager;  // each load and run as early as the sequencer may start it
+    ready_e ready;
+    flush_e flush;
+    int flush_pass;
+    int flush_wait;  // clocks from the last beat to a flush in a drain, random if negative
+    bit flush_streaming;  // a flush in a drain waits for the pass's results to stream instead
   } plan_t;
 
   typedef struct {
@@ -601,7 +602,8 @@ module tb_skr_match_array #(
       results_due += queries;
 
       if (plan.flush == FLUSH_DRAIN && plan.flush_pass == pass) begin
-        if (plan.flush_wait >= 0) idle(plan.flush_wait);
+        if (plan.flush_streaming) while (job_drained < results_due - queries + 2) tick();
+        else if (plan.flush_wait >= 0) idle(plan.flush_wait);
         else idle(rng.chance(30) ? rng.range(0, 2) : rng.range(3, 3 * PES));
         cover_flush_drain++;
         flush_array();
@@ -638,6 +640,7 @@ module tb_skr_match_array #(
     plan.flush = pick < 80 ? FLUSH_NONE : pick < 85 ? FLUSH_LOAD : pick < 93 ? FLUSH_RUN : FLUSH_DRAIN;
     plan.flush_pass = rng.range(0, (plan.queries - 1) / PASS_QUERIES);
     plan.flush_wait = -1;
+    plan.flush_streaming = 0;
     return plan;
   endfunction
 
@@ -807,7 +810,9 @@ module tb_skr_match_array #(
   // MAIN
   initial begin
     // Directed jobs, then the longest map where asked for, then random jobs
-    plan_t directed[] = '{
+    automatic
+    plan_t
+    directed[] = '{
         '{
             name: "one query, two entries",
             queries: 1,
@@ -819,7 +824,8 @@ module tb_skr_match_array #(
             ready: READY_FREE,
             flush: FLUSH_NONE,
             flush_pass: 0,
-            flush_wait: -1
+            flush_wait: -1,
+            flush_streaming: 0
         },
         '{
             name: "P - 1 queries",
@@ -832,7 +838,8 @@ module tb_skr_match_array #(
             ready: READY_RANDOM,
             flush: FLUSH_NONE,
             flush_pass: 0,
-            flush_wait: -1
+            flush_wait: -1,
+            flush_streaming: 0
         },
         '{
             name: "P queries at full rate",
@@ -845,7 +852,8 @@ module tb_skr_match_array #(
             ready: READY_FREE,
             flush: FLUSH_NONE,
             flush_pass: 0,
-            flush_wait: -1
+            flush_wait: -1,
+            flush_streaming: 0
         },
         '{
             name: "P + 1 queries equal to entries",
@@ -858,7 +866,8 @@ module tb_skr_match_array #(
             ready: READY_PAUSES,
             flush: FLUSH_NONE,
             flush_pass: 0,
-            flush_wait: -1
+            flush_wait: -1,
+            flush_streaming: 0
         },
         '{
             name: "full pass at full rate",
@@ -871,7 +880,8 @@ module tb_skr_match_array #(
             ready: READY_FREE,
             flush: FLUSH_NONE,
             flush_pass: 0,
-            flush_wait: -1
+            flush_wait: -1,
+            flush_streaming: 0
         },
         '{
             name: "largest distance",
@@ -884,7 +894,8 @@ module tb_skr_match_array #(
             ready: READY_FREE,
             flush: FLUSH_NONE,
             flush_pass: 0,
-            flush_wait: -1
+            flush_wait: -1,
+            flush_streaming: 0
         },
         '{
             name: "second pass ends while the first drains",
@@ -897,7 +908,8 @@ module tb_skr_match_array #(
             ready: READY_SLOW,
             flush: FLUSH_NONE,
             flush_pass: 0,
-            flush_wait: -1
+            flush_wait: -1,
+            flush_streaming: 0
         },
         '{
             name: "flush in a run",
@@ -910,7 +922,8 @@ module tb_skr_match_array #(
             ready: READY_RANDOM,
             flush: FLUSH_RUN,
             flush_pass: 0,
-            flush_wait: -1
+            flush_wait: -1,
+            flush_streaming: 0
         },
         '{
             name: "queries after a flush in a run",
@@ -923,7 +936,8 @@ module tb_skr_match_array #(
             ready: READY_FREE,
             flush: FLUSH_NONE,
             flush_pass: 0,
-            flush_wait: -1
+            flush_wait: -1,
+            flush_streaming: 0
         },
         '{
             name: "flush in a slow drain",
@@ -936,7 +950,8 @@ module tb_skr_match_array #(
             ready: READY_SLOW,
             flush: FLUSH_DRAIN,
             flush_pass: 0,
-            flush_wait: -1
+            flush_wait: -1,
+            flush_streaming: 0
         },
         '{
             name: "queries after a flush in a drain",
@@ -949,7 +964,8 @@ module tb_skr_match_array #(
             ready: READY_PAUSES,
             flush: FLUSH_NONE,
             flush_pass: 0,
-            flush_wait: -1
+            flush_wait: -1,
+            flush_streaming: 0
         },
         '{
             name: "flush in a free drain",
@@ -962,7 +978,8 @@ module tb_skr_match_array #(
             ready: READY_FREE,
             flush: FLUSH_DRAIN,
             flush_pass: 0,
-            flush_wait: PES / 2 + 8
+            flush_wait: -1,
+            flush_streaming: 1
         },
         '{
             name: "flush right after the last beat",
@@ -975,7 +992,8 @@ module tb_skr_match_array #(
             ready: READY_FREE,
             flush: FLUSH_DRAIN,
             flush_pass: 0,
-            flush_wait: 0
+            flush_wait: 0,
+            flush_streaming: 0
         },
         '{
             name: "flush in a load",
@@ -988,7 +1006,8 @@ module tb_skr_match_array #(
             ready: READY_FREE,
             flush: FLUSH_LOAD,
             flush_pass: 0,
-            flush_wait: -1
+            flush_wait: -1,
+            flush_streaming: 0
         },
         '{
             name: "flush in the second run",
@@ -1001,7 +1020,8 @@ module tb_skr_match_array #(
             ready: READY_PAUSES,
             flush: FLUSH_RUN,
             flush_pass: 1,
-            flush_wait: -1
+            flush_wait: -1,
+            flush_streaming: 0
         },
         '{
             name: "queries after a flush in the second run",
@@ -1014,10 +1034,13 @@ module tb_skr_match_array #(
             ready: READY_FREE,
             flush: FLUSH_NONE,
             flush_pass: 0,
-            flush_wait: -1
+            flush_wait: -1,
+            flush_streaming: 0
         }
     };
-    plan_t long_map_plan = '{
+    automatic
+    plan_t
+    long_map_plan = '{
         name: "longest map",
         queries: PES,
         entries: MAP_MAX,
@@ -1028,7 +1051,8 @@ module tb_skr_match_array #(
         ready: READY_FREE,
         flush: FLUSH_NONE,
         flush_pass: 0,
-        flush_wait: -1
+        flush_wait: -1,
+        flush_streaming: 0
     };
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
