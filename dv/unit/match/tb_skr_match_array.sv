@@ -807,261 +807,91 @@ module tb_skr_match_array #(
     $finish;
   endfunction
 
+  // DIRECTED JOBS
+  // Without bubbles, write gaps or pauses, and each load and run as early as the
+  // sequencer may start it, unless a job says otherwise.
+  function automatic plan_t directed(string name, int queries, int entries, data_e data);
+    plan_t plan;
+    plan.name = name;
+    plan.queries = queries;
+    plan.entries = entries;
+    plan.data = data;
+    plan.bubbles = BUBBLE_NONE;
+    plan.write_gaps = 0;
+    plan.eager = 1;
+    plan.ready = READY_FREE;
+    plan.flush = FLUSH_NONE;
+    plan.flush_pass = 0;
+    plan.flush_wait = -1;
+    plan.flush_streaming = 0;
+    return plan;
+  endfunction
+
+  // Bubbles, write gaps, loads and runs that start late, and the given drain ready
+  function automatic plan_t uneven(plan_t plan, ready_e ready, bubble_e bubbles);
+    plan.ready = ready;
+    plan.bubbles = bubbles;
+    plan.write_gaps = 1;
+    plan.eager = 0;
+    return plan;
+  endfunction
+
   // MAIN
   initial begin
-    // Directed jobs, then the longest map where asked for, then random jobs
-    automatic
-    plan_t
-    directed[] = '{
-        '{
-            name: "one query, two entries",
-            queries: 1,
-            entries: 2,
-            data: DATA_RANDOM,
-            bubbles: BUBBLE_NONE,
-            write_gaps: 0,
-            eager: 1,
-            ready: READY_FREE,
-            flush: FLUSH_NONE,
-            flush_pass: 0,
-            flush_wait: -1,
-            flush_streaming: 0
-        },
-        '{
-            name: "P - 1 queries",
-            queries: PES - 1,
-            entries: 3,
-            data: DATA_RANDOM,
-            bubbles: BUBBLE_LIGHT,
-            write_gaps: 1,
-            eager: 0,
-            ready: READY_RANDOM,
-            flush: FLUSH_NONE,
-            flush_pass: 0,
-            flush_wait: -1,
-            flush_streaming: 0
-        },
-        '{
-            name: "P queries at full rate",
-            queries: PES,
-            entries: 12,
-            data: DATA_TIES,
-            bubbles: BUBBLE_NONE,
-            write_gaps: 0,
-            eager: 1,
-            ready: READY_FREE,
-            flush: FLUSH_NONE,
-            flush_pass: 0,
-            flush_wait: -1,
-            flush_streaming: 0
-        },
-        '{
-            name: "P + 1 queries equal to entries",
-            queries: PES + 1,
-            entries: 5,
-            data: DATA_MATCH,
-            bubbles: BUBBLE_HEAVY,
-            write_gaps: 1,
-            eager: 0,
-            ready: READY_PAUSES,
-            flush: FLUSH_NONE,
-            flush_pass: 0,
-            flush_wait: -1,
-            flush_streaming: 0
-        },
-        '{
-            name: "full pass at full rate",
-            queries: PASS_QUERIES,
-            entries: 3,
-            data: DATA_TIES,
-            bubbles: BUBBLE_NONE,
-            write_gaps: 0,
-            eager: 1,
-            ready: READY_FREE,
-            flush: FLUSH_NONE,
-            flush_pass: 0,
-            flush_wait: -1,
-            flush_streaming: 0
-        },
-        '{
-            name: "largest distance",
-            queries: PES + 1,
-            entries: 3,
-            data: DATA_EXTREME,
-            bubbles: BUBBLE_LIGHT,
-            write_gaps: 1,
-            eager: 0,
-            ready: READY_FREE,
-            flush: FLUSH_NONE,
-            flush_pass: 0,
-            flush_wait: -1,
-            flush_streaming: 0
-        },
-        '{
-            name: "second pass ends while the first drains",
-            queries: PASS_QUERIES + PES + 1,
-            entries: 2,
-            data: DATA_MIXED,
-            bubbles: BUBBLE_NONE,
-            write_gaps: 0,
-            eager: 1,
-            ready: READY_SLOW,
-            flush: FLUSH_NONE,
-            flush_pass: 0,
-            flush_wait: -1,
-            flush_streaming: 0
-        },
-        '{
-            name: "flush in a run",
-            queries: PES + 1,
-            entries: 6,
-            data: DATA_RANDOM,
-            bubbles: BUBBLE_LIGHT,
-            write_gaps: 1,
-            eager: 0,
-            ready: READY_RANDOM,
-            flush: FLUSH_RUN,
-            flush_pass: 0,
-            flush_wait: -1,
-            flush_streaming: 0
-        },
-        '{
-            name: "queries after a flush in a run",
-            queries: 3,
-            entries: 2,
-            data: DATA_MATCH,
-            bubbles: BUBBLE_HEAVY,
-            write_gaps: 0,
-            eager: 1,
-            ready: READY_FREE,
-            flush: FLUSH_NONE,
-            flush_pass: 0,
-            flush_wait: -1,
-            flush_streaming: 0
-        },
-        '{
-            name: "flush in a slow drain",
-            queries: PASS_QUERIES,
-            entries: 2,
-            data: DATA_MIXED,
-            bubbles: BUBBLE_NONE,
-            write_gaps: 0,
-            eager: 1,
-            ready: READY_SLOW,
-            flush: FLUSH_DRAIN,
-            flush_pass: 0,
-            flush_wait: -1,
-            flush_streaming: 0
-        },
-        '{
-            name: "queries after a flush in a drain",
-            queries: PES,
-            entries: 4,
-            data: DATA_TIES,
-            bubbles: BUBBLE_BURST,
-            write_gaps: 1,
-            eager: 1,
-            ready: READY_PAUSES,
-            flush: FLUSH_NONE,
-            flush_pass: 0,
-            flush_wait: -1,
-            flush_streaming: 0
-        },
-        '{
-            name: "flush in a free drain",
-            queries: PASS_QUERIES,
-            entries: 2,
-            data: DATA_RANDOM,
-            bubbles: BUBBLE_NONE,
-            write_gaps: 0,
-            eager: 1,
-            ready: READY_FREE,
-            flush: FLUSH_DRAIN,
-            flush_pass: 0,
-            flush_wait: -1,
-            flush_streaming: 1
-        },
-        '{
-            name: "flush right after the last beat",
-            queries: PES + 1,
-            entries: 3,
-            data: DATA_MATCH,
-            bubbles: BUBBLE_LIGHT,
-            write_gaps: 0,
-            eager: 1,
-            ready: READY_FREE,
-            flush: FLUSH_DRAIN,
-            flush_pass: 0,
-            flush_wait: 0,
-            flush_streaming: 0
-        },
-        '{
-            name: "flush in a load",
-            queries: PES + 1,
-            entries: 2,
-            data: DATA_RANDOM,
-            bubbles: BUBBLE_NONE,
-            write_gaps: 1,
-            eager: 1,
-            ready: READY_FREE,
-            flush: FLUSH_LOAD,
-            flush_pass: 0,
-            flush_wait: -1,
-            flush_streaming: 0
-        },
-        '{
-            name: "flush in the second run",
-            queries: PASS_QUERIES + 1,
-            entries: 2,
-            data: DATA_RANDOM,
-            bubbles: BUBBLE_LIGHT,
-            write_gaps: 1,
-            eager: 0,
-            ready: READY_PAUSES,
-            flush: FLUSH_RUN,
-            flush_pass: 1,
-            flush_wait: -1,
-            flush_streaming: 0
-        },
-        '{
-            name: "queries after a flush in the second run",
-            queries: PES - 1,
-            entries: 2,
-            data: DATA_MIXED,
-            bubbles: BUBBLE_NONE,
-            write_gaps: 0,
-            eager: 1,
-            ready: READY_FREE,
-            flush: FLUSH_NONE,
-            flush_pass: 0,
-            flush_wait: -1,
-            flush_streaming: 0
-        }
-    };
-    automatic
-    plan_t
-    long_map_plan = '{
-        name: "longest map",
-        queries: PES,
-        entries: MAP_MAX,
-        data: DATA_LONG,
-        bubbles: BUBBLE_NONE,
-        write_gaps: 0,
-        eager: 1,
-        ready: READY_FREE,
-        flush: FLUSH_NONE,
-        flush_pass: 0,
-        flush_wait: -1,
-        flush_streaming: 0
-    };
-
+    plan_t plan;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("jobs=%d", jobs_wanted)) jobs_wanted = 20;
     long_map_wanted = $test$plusargs("long_map");
     rng = new(seed);
     ready = new(rng);
-    foreach (directed[index]) plans.push_back(directed[index]);
-    if (long_map_wanted) plans.push_back(long_map_plan);
+
+    // Directed jobs, then the longest map where asked for, then random jobs
+    plans.push_back(directed("one query, two entries", 1, 2, DATA_RANDOM));
+    plan = directed("P - 1 queries", PES - 1, 3, DATA_RANDOM);
+    plans.push_back(uneven(plan, READY_RANDOM, BUBBLE_LIGHT));
+    plans.push_back(directed("P queries at full rate", PES, 12, DATA_TIES));
+    plan = directed("P + 1 queries equal to entries", PES + 1, 5, DATA_MATCH);
+    plans.push_back(uneven(plan, READY_PAUSES, BUBBLE_HEAVY));
+    plans.push_back(directed("full pass at full rate", PASS_QUERIES, 3, DATA_TIES));
+    plan = directed("largest distance", PES + 1, 3, DATA_EXTREME);
+    plans.push_back(uneven(plan, READY_FREE, BUBBLE_LIGHT));
+    plan =
+        directed("second pass ends while the first drains", PASS_QUERIES + PES + 1, 2, DATA_MIXED);
+    plan.ready = READY_SLOW;
+    plans.push_back(plan);
+    plan = directed("flush in a run", PES + 1, 6, DATA_RANDOM);
+    plan = uneven(plan, READY_RANDOM, BUBBLE_LIGHT);
+    plan.flush = FLUSH_RUN;
+    plans.push_back(plan);
+    plan = directed("queries after a flush in a run", 3, 2, DATA_MATCH);
+    plan.bubbles = BUBBLE_HEAVY;
+    plans.push_back(plan);
+    plan = directed("flush in a slow drain", PASS_QUERIES, 2, DATA_MIXED);
+    plan.ready = READY_SLOW;
+    plan.flush = FLUSH_DRAIN;
+    plans.push_back(plan);
+    plan = directed("queries after a flush in a drain", PES, 4, DATA_TIES);
+    plans.push_back(uneven(plan, READY_PAUSES, BUBBLE_BURST));
+    plan = directed("flush while results stream", PASS_QUERIES, 2, DATA_RANDOM);
+    plan.flush = FLUSH_DRAIN;
+    plan.flush_streaming = 1;
+    plans.push_back(plan);
+    plan = directed("flush right after the last beat", PES + 1, 3, DATA_MATCH);
+    plan.bubbles = BUBBLE_LIGHT;
+    plan.flush = FLUSH_DRAIN;
+    plan.flush_wait = 0;
+    plans.push_back(plan);
+    plan = directed("flush in a load", PES + 1, 2, DATA_RANDOM);
+    plan = uneven(plan, READY_FREE, BUBBLE_NONE);
+    plan.flush = FLUSH_LOAD;
+    plans.push_back(plan);
+    plan = directed("flush in the second run", PASS_QUERIES + 1, 2, DATA_RANDOM);
+    plan = uneven(plan, READY_PAUSES, BUBBLE_LIGHT);
+    plan.flush = FLUSH_RUN;
+    plan.flush_pass = 1;
+    plans.push_back(plan);
+    plans.push_back(directed("queries after a flush in the second run", PES - 1, 2, DATA_MIXED));
+    if (long_map_wanted) plans.push_back(directed("longest map", PES, MAP_MAX, DATA_LONG));
     for (int number = 0; number < jobs_wanted; number++) plans.push_back(random_plan(number));
 
     // Reset with idle inputs
