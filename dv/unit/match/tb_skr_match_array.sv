@@ -1,4 +1,4 @@
-// Matcher PE array against a reference of exact distances and the tie rule, over jobs of one or more passes.
+// Matcher PE array against exact distances and the tie rule, over jobs of one or more passes.
 module tb_skr_match_array #(
     parameter int unsigned NUM_PE = 64,
     parameter int unsigned NUM_SLOTS = 8
@@ -19,7 +19,7 @@ module tb_skr_match_array #(
   localparam int LONG_LOW = 100;  // byte limit of its queries, far from its all-255 entries
   localparam dist_t DIST_MAX = dist_t'(DESC_BYTES * 255 * 255);
   localparam int TIE_STEP = 3;  // byte change of a tie variant
-  localparam int LONG_PAUSE = PES;  // a held output longer than this outlasts the chain and its queue
+  localparam int LONG_PAUSE = PES;  // held longer, an output outlasts the chain and its queue
   localparam int STALL_LIMIT = 5000;  // clocks without a beat, write or drained result
   localparam int REPORT_LIMIT = 30;
 
@@ -274,7 +274,7 @@ module tb_skr_match_array #(
   bit long_map;
   int long_copy[int];  // entry index to its entry_desc
 
-  function automatic int entry_pattern(int entry);
+  function automatic int desc_index(int entry);
     if (!long_map) return entry;
     return long_copy.exists(entry) ? long_copy[entry] : 0;
   endfunction
@@ -292,14 +292,15 @@ module tb_skr_match_array #(
   function automatic nn_t nearest(desc_t query, int entries);
     dist_t desc_dist[ENTRIES_MAX];
     nn_t   nn;
-    for (int index = 0; index < entry_descs; index++)
-    desc_dist[index] = distance(query, entry_desc[index]);
+    for (int index = 0; index < entry_descs; index++) begin
+      desc_dist[index] = distance(query, entry_desc[index]);
+    end
     nn.best_index = '0;
     nn.best_dist = DIST_EMPTY;
     nn.second_index = '0;
     nn.second_dist = DIST_EMPTY;
     for (int m = 0; m < entries; m++) begin
-      dist_t d = desc_dist[entry_pattern(m)];
+      dist_t d = desc_dist[desc_index(m)];
       if (m > 0 && d == nn.best_dist) cover_tie_best++;
       else if (m > 1 && d > nn.best_dist && d == nn.second_dist) cover_tie_second++;
       if (d == 0) cover_zero_dist++;
@@ -354,9 +355,8 @@ module tb_skr_match_array #(
     long_copy[MAP_MAX-1] = 3;
     for (int copy = 2; copy < LONG_COPIES; copy++) begin
       int entry;
-      repeat (1 + int'(rng.chance(
-          50
-      ))) begin
+      int copies = rng.chance(50) ? 2 : 1;
+      repeat (copies) begin
         do entry = rng.range(65537, MAP_MAX - 3); while (long_copy.exists(entry));
         long_copy[entry] = 2 + copy;
       end
@@ -379,9 +379,13 @@ module tb_skr_match_array #(
         DATA_TIES: entry_desc[m] = copy ? entry_desc[rng.range(0, m-1)] : tie_variant();
         DATA_MATCH: entry_desc[m] = copy ? entry_desc[rng.range(0, m-1)] : rng.desc();
         DATA_EXTREME: entry_desc[m] = filled_desc(8'hFF);
-        default:
-        entry_desc[m] = copy ? entry_desc[rng.range(0, m-1)] : pick < 45 ? rng.desc() :
-            pick < 60 ? filled_desc(8'hFF) : pick < 70 ? filled_desc(8'h00) : tie_variant();
+        default: begin
+          if (copy) entry_desc[m] = entry_desc[rng.range(0, m-1)];
+          else if (pick < 45) entry_desc[m] = rng.desc();
+          else if (pick < 60) entry_desc[m] = filled_desc(8'hFF);
+          else if (pick < 70) entry_desc[m] = filled_desc(8'h00);
+          else entry_desc[m] = tie_variant();
+        end
       endcase
     end
   endfunction
@@ -394,14 +398,13 @@ module tb_skr_match_array #(
       DATA_TIES: return tie_variant();
       DATA_MATCH: return pick < 60 ? entry_desc[rng.range(0, plan.entries-1)] : rng.desc();
       DATA_EXTREME: return filled_desc(8'h00);
-      default:
-      return pick < 25 ? rng.desc() : pick < 40 ? filled_desc(
-          8'h00
-      ) : pick < 50 ? filled_desc(
-          8'hFF
-      ) : pick < 75 ? entry_desc[rng.range(
-          0, plan.entries-1
-      )] : tie_variant();
+      default: begin
+        if (pick < 25) return rng.desc();
+        if (pick < 40) return filled_desc(8'h00);
+        if (pick < 50) return filled_desc(8'hFF);
+        if (pick < 75) return entry_desc[rng.range(0, plan.entries-1)];
+        return tie_variant();
+      end
     endcase
   endfunction
 
@@ -456,6 +459,7 @@ module tb_skr_match_array #(
   // the even query in the low half. An odd last query has a zero partner.
   task automatic load_pass(int queries, bit gaps, int stop_after, output bit stopped);
     int writes = 0;
+    logic [BEAT_W-1:0] odd_beat;
     stopped = 1'b0;
     if (queries % 2 == 1) cover_odd_loads++;
     for (int even = 0; even < queries; even += 2) begin
@@ -472,7 +476,8 @@ module tb_skr_match_array #(
         store_next.pair = PAIR_W'((even % PES) / 2);
         store_next.addr = STORE_ADDR_W'((even / PES) * DESC_BEATS + beat);
         store_next.data[BEAT_W-1:0] = query_desc[even][BEAT_W*beat+:BEAT_W];
-        store_next.data[2*BEAT_W-1:BEAT_W] = even + 1 < queries ? query_desc[even+1][BEAT_W*beat+:BEAT_W] : '0;
+        odd_beat = even + 1 < queries ? query_desc[even+1][BEAT_W*beat+:BEAT_W] : '0;
+        store_next.data[2*BEAT_W-1:BEAT_W] = odd_beat;
         tick();
         writes++;
       end
@@ -508,7 +513,7 @@ module tb_skr_match_array #(
           end
           idle(bubble_count);
           bcast_next.valid = 1'b1;
-          bcast_next.data = entry_desc[entry_pattern(entry)][BEAT_W*beat+:BEAT_W];
+          bcast_next.data = entry_desc[desc_index(entry)][BEAT_W*beat+:BEAT_W];
           bcast_next.entry = entry_index_t'(entry);
           bcast_next.slot = SLOT_W'(slot);
           bcast_next.beat = BEAT_INDEX_W'(beat);
@@ -637,7 +642,10 @@ module tb_skr_match_array #(
     plan.eager = rng.chance(30);
     plan.ready = ready_e'(rng.range(0, 3));
     pick = rng.range(0, 99);
-    plan.flush = pick < 80 ? FLUSH_NONE : pick < 85 ? FLUSH_LOAD : pick < 93 ? FLUSH_RUN : FLUSH_DRAIN;
+    if (pick < 80) plan.flush = FLUSH_NONE;
+    else if (pick < 85) plan.flush = FLUSH_LOAD;
+    else if (pick < 93) plan.flush = FLUSH_RUN;
+    else plan.flush = FLUSH_DRAIN;
     plan.flush_pass = rng.range(0, (plan.queries - 1) / PASS_QUERIES);
     plan.flush_wait = -1;
     plan.flush_streaming = 0;
@@ -649,6 +657,7 @@ module tb_skr_match_array #(
   // drain taken per pass after its last beat. Outputs are read at the clock
   // edge, and the inputs of the same clock are applied after them.
   expect_t expected                [$];
+
   int      taken_owed = 0;
   int      held = 0;
   logic    last_beat_before = 1'b0;
@@ -671,6 +680,8 @@ module tb_skr_match_array #(
   function automatic void check_drain();
     expect_t want;
     string   where;
+    string   seen_text;
+    string   want_text;
     if ($isunknown(drain_valid)) begin
       fail($sformatf("o_drain_valid unknown at clock %0d", clocks));
       return;
@@ -690,17 +701,9 @@ module tb_skr_match_array #(
     end
     where = $sformatf("%s (job %0d), pass %0d, query %0d", plans[want.job].name, want.job,
                       want.pass, want.query);
-    fail($sformatf(
-         "%s at clock %0d: %s, expected %s",
-         where,
-         clocks,
-         nn_text(
-             drain.nn, drain.last
-         ),
-         nn_text(
-             want.nn, want.last
-         )
-         ));
+    seen_text = nn_text(drain.nn, drain.last);
+    want_text = nn_text(want.nn, want.last);
+    fail($sformatf("%s at clock %0d: %s, expected %s", where, clocks, seen_text, want_text));
   endfunction
 
   function automatic void check_taken();
@@ -727,7 +730,8 @@ module tb_skr_match_array #(
     if (store_wr.valid && last_beat_before) cover_load_after_run++;
     if (bcast.valid && bcast.first && bcast.slot == 0 && bcast.beat == 0 && taken_before)
       cover_run_after_taken++;
-    if (bcast.valid && bcast_before.valid && bcast.rows == 1 && bcast.beat == 0 && bcast_before.beat == 7) begin
+    if (bcast.valid && bcast_before.valid && bcast.rows == 1 && bcast.beat == 0 &&
+        bcast_before.beat == DESC_BEATS - 1) begin
       cover_slot_full_rate++;
       if (bcast.entry == 1) cover_fresh_full_rate++;
     end
