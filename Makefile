@@ -37,7 +37,7 @@ include dv/unit/window/window.mk
 include dv/unit/select/select.mk
 include dv/unit/merge/merge.mk
 include dv/unit/match/match_unit.mk
-include dv/unit/match/array_smoke.mk
+include dv/unit/match/array.mk
 include dv/dv.mk
 include dv/match/match.mk
 include dv/gate/gate.mk
@@ -53,7 +53,7 @@ TEST_TARGETS := $(UNIT_TEST_TARGETS) test-top test-top-verilator check-match-mod
   test-match-verilator
 
 # The matcher's unit benches.
-MATCH_UNIT_TESTS := test-match-rd test-match-qload test-match-map test-match-out test-match-array-smoke
+MATCH_UNIT_TESTS := test-match-rd test-match-qload test-match-map test-match-out test-match-array
 UNIT_TEST_TARGETS += $(MATCH_UNIT_TESTS)
 TEST_TARGETS += $(MATCH_UNIT_TESTS)
 

@@ -1,28 +1,0 @@
-../../../rtl/pkg/skr_pkg.sv
-../../../rtl/common/skr_ram_pkg.sv
-../../../rtl/common/skr_ram_sp.sv
-../../../rtl/common/skr_ram_1r1w.sv
-../../../rtl/common/skr_fifo.sv
-../../../rtl/macros/fakeram7_128x64.sv
-../../../rtl/macros/fakeram7_2048x39.sv
-../../../rtl/macros/fakeram7_256x256.sv
-../../../rtl/macros/fakeram7_256x32.sv
-../../../rtl/macros/fakeram7_256x34.sv
-../../../rtl/macros/fakeram7_64x21.sv
-../../../rtl/macros/fakeram7_64x25.sv
-../../../rtl/macros/fakeram7_64x256.sv
-../../../rtl/macros/fakeram7_64x28.sv
-../../../rtl/macros/fakeram_256x128.sv
-../../../rtl/macros/fakeram_256x64.sv
-../../../rtl/macros/fakeram_32x46.sv
-../../../rtl/macros/fakeram_512x8.sv
-../../../rtl/macros/fakeram_64x20.sv
-../../../rtl/macros/fakeram_64x22.sv
-../../../rtl/macros/fakeregfile_128x64.sv
-../../../rtl/macros/fakeregfile_32x46.sv
-../../../rtl/macros/fakeregfile_64x64.sv
-../../../rtl/match/skr_match_pkg.sv
-../../../rtl/match/skr_match_pe.sv
-../../../rtl/match/skr_match_group.sv
-../../../rtl/match/skr_match_array.sv
-tb_skr_match_array_smoke.sv
