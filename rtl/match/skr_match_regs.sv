@@ -476,6 +476,12 @@ module skr_match_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) running_r && !accept |=> $stable(job_r))
   else $error("skr_match_regs: working copy changed during a job");
 
+  a_events_in_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_cnt_results != '0) || (i_cnt_passed != '0) || i_cnt_pass || i_cnt_run || i_cnt_beat ||
+      i_err_read || i_err_write |-> running_r)
+  else $error("skr_match_regs: counter or error event outside a job");
+
   a_irq_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(int_status_r & int_enable_r))
   else $error("skr_match_regs: interrupt does not follow the enabled status");

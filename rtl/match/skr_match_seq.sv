@@ -419,6 +419,34 @@ module skr_match_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_run_done |-> run_active_r)
   else $error("skr_match_seq: run done without a run");
 
+  a_counts_never_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (load_issue |-> load_count_r != '1) and (sweep_issue |-> sweep_count_r != '1) and
+      (run_issue |-> run_count_r != '1) and (i_cnt_pass |-> written_r != '1))
+  else $error("skr_match_seq: a pass count wrapped");
+
+  a_error_pass_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_error_event |-> (PASS_COUNT_W'(i_rd_error_pass) < load_count_r) ||
+      (PASS_COUNT_W'(i_rd_error_pass) < sweep_count_r))
+  else $error("skr_match_seq: read error of a pass with no read issued");
+
+  a_load_done_awaited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_done && !$past(
+      i_load_done
+  ) && !$past(
+      o_flush
+  ) |-> load_busy_r)
+  else $error("skr_match_seq: load done without a load");
+
+  a_drain_taken_awaited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_taken |-> !drained_r)
+  else $error("skr_match_seq: drain taken without a run to drain");
+
+  a_pass_written_awaited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cnt_pass |-> written_r < run_count_r)
+  else $error("skr_match_seq: pass written before its run");
+
   a_sweep_issued_only_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_issued |-> sweep_busy_r)
   else $error("skr_match_seq: sweep issued without a sweep");
