@@ -46,6 +46,7 @@ module skr_match_rd
     input  logic                                 i_axi_rlast
 );
 
+  localparam int unsigned BEAT_LSB = $clog2(BEAT_BYTES);
   localparam int unsigned PAGE_W = AXI_ADDR_W - $clog2(skr_pkg::AXI_BOUNDARY);
   localparam int unsigned PAGE_BEAT_W = skr_pkg::PAGE_BEAT_W;
   localparam int unsigned LAST_BEAT_W = $clog2(AXI_MAX_BEATS);
@@ -64,9 +65,10 @@ module skr_match_rd
   localparam int unsigned NUM_SOURCES = 2;
   localparam int unsigned SRC_QUERY = 0;
   localparam int unsigned SRC_MAP = 1;
+  localparam logic [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
 
   typedef logic [PAGE_W-1:0] page_t;
-  typedef logic [PAGE_W+PAGE_BEAT_W-1:0] beat_addr_t;  // address bits 39:4
+  typedef logic [AXI_ADDR_W-BEAT_LSB-1:0] beat_addr_t;  // address bits 39:4
 
   typedef enum logic {
     DEST_QUERY = 1'b0,
@@ -206,11 +208,11 @@ module skr_match_rd
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign cur_load[SRC_QUERY] = seg_load;
-  assign cur_load_addr[SRC_QUERY] = seg_addr_r[AXI_ADDR_W-1:4];
+  assign cur_load_addr[SRC_QUERY] = seg_addr_r[AXI_ADDR_W-1:BEAT_LSB];
   assign cur_load_beats[SRC_QUERY] = SWEEP_BEATS_W'(seg_beats);
   assign cur_take[SRC_QUERY] = q_take;
   assign cur_load[SRC_MAP] = i_sweep_start;
-  assign cur_load_addr[SRC_MAP] = i_job.map_base[AXI_ADDR_W-1:4];
+  assign cur_load_addr[SRC_MAP] = i_job.map_base[AXI_ADDR_W-1:BEAT_LSB];
   assign cur_load_beats[SRC_MAP] = {i_job.map_count, BEAT_INDEX_W'(0)};
   assign cur_take[SRC_MAP] = m_take;
 
@@ -363,12 +365,12 @@ module skr_match_rd
 
   assign o_axi_arvalid = arvalid_r;
   assign o_axi_arid = skr_pkg::AXI_READ_ID;
-  assign o_axi_araddr = {araddr_r, 4'b0};
+  assign o_axi_araddr = {araddr_r, BEAT_LSB'(0)};
   assign o_axi_arlen = arlen_r;
   assign o_axi_arsize = skr_pkg::AXI_SIZE_16B;
   assign o_axi_arburst = skr_pkg::AXI_BURST_INCR;
   assign o_axi_arlock = 1'b0;
-  assign o_axi_arcache = 4'b0011;
+  assign o_axi_arcache = AXI_CACHE_MODIFIABLE;
   assign o_axi_arprot = '0;
   assign o_axi_arqos = '0;
 
@@ -495,7 +497,8 @@ module skr_match_rd
 
   a_ar_no_4k_cross :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      arvalid_r |-> (9'(araddr_r[PAGE_BEAT_W-1:0]) + 9'(arlen_r) < 9'(skr_pkg::PAGE_BEATS)))
+      arvalid_r |-> ((PAGE_BEAT_W + 1)'(araddr_r[PAGE_BEAT_W-1:0]) + (PAGE_BEAT_W + 1)'(arlen_r) <
+          (PAGE_BEAT_W + 1)'(skr_pkg::PAGE_BEATS)))
   else $error("skr_match_rd: burst crosses 4 KB");
 
   a_ar_len :
