@@ -578,6 +578,13 @@ module skr_match_out
     end
   end
 
+  a_drain_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_drain_valid && !o_drain_ready && !i_flush |=> i_drain_valid && $stable(
+      i_drain
+  ))
+  else $error("skr_match_out: drained result changed before it was taken");
+
   a_ratio_table_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s1_valid_r |-> (ratio_r == i_job.ratio) &&
