@@ -65,10 +65,10 @@ MATCH_TESTS := regs irq refuse sets_edges sets_pass sets_multi sets_sift sets_pl
   write_error_first write_error_middle write_error_last $(MATCH_STOPS) end_start start_busy \
   start_stop staged stop_checking start_checking meet_end_stop meet_end_w1c meet_end_stop_minus1 \
   meet_end_stop_minus2 counters_at_end stop_with_error $(MATCH_RESETS) \
-  multipass_slow random random_harsh \
+  multipass_slow random random_harsh random_upsets \
   regs_s refuse_s sets_edges_s sets_multi_s sets_planted_s sets_planted_harsh_s sets_ratio_s \
   sets_pages_s read_error_map_p1_s read_error_ahead_s write_error_middle_s stop_run_s stop_drain_s end_start_s \
-  reset_write_s multipass_slow_s random_s
+  reset_write_s multipass_slow_s random_s random_upsets_s
 
 MATCH_ARGS.regs := +TEST=regs
 MATCH_ARGS.irq := +TEST=irq
@@ -108,6 +108,9 @@ MATCH_ARGS.start_checking := +TEST=start_checking +SETS=rand_q64_n257
 MATCH_ARGS.random := +TEST=random +JOBS=6
 MATCH_ARGS.random_harsh := +TEST=random +JOBS=4 +TRAFFIC=harsh
 MATCH_ARGS.random_s := +TEST=random +JOBS=6
+# One upset each: a read error, a write error or a stop, in jobs of up to six passes.
+MATCH_ARGS.random_upsets := +TEST=random_upsets +JOBS=6
+MATCH_ARGS.random_upsets_s := +TEST=random_upsets +JOBS=8
 MATCH_ARGS.meet_end_stop := +TEST=meet_end +SETS=rand_q64_n257 +WHICH=stop
 MATCH_ARGS.meet_end_w1c := +TEST=meet_end +SETS=rand_q64_n257 +WHICH=w1c
 MATCH_ARGS.meet_end_stop_minus1 := +TEST=meet_end +SETS=rand_q64_n257 +WHICH=stop_minus1

@@ -641,6 +641,8 @@ task automatic measure_phases(input match_job_t job, input int slot);
   query_read = u_check.first_query_read_cycle;
   run_seen   = u_check.half_map_cycle;
   second_aw  = u_check.second_aw_cycle;
+  // a job of one write burst is written from its first AW on
+  if (skr_match_model_burst_count(slot) == 1) second_aw = u_check.first_aw_cycle;
   check_end(job, slot, OUTCOME_COMPLETE, int'(job.query_count), 0, "undisturbed job");
   check(query_read > 0 && run_seen > 0 && second_aw > 0 && u_check.first_aw_cycle > 0,
         "a phase of the undisturbed job was not seen");
@@ -812,11 +814,12 @@ function automatic void random_bytes(longint addr, int count, int high);
   skr_mem_write_byte(addr + index, int'(pick(test_rand, 0, high)));
 endfunction
 
-task automatic random_job(input int slot, output match_job_t job);
+task automatic random_job(input int slot, input int query_max, input int map_max,
+                          output match_job_t job);
   longint base = RANDOM_BASE + slot * SLOT_OFFSET;
   int high = pick(test_rand, 0, 1) ? 255 : 3;
-  job.query_count = pick(test_rand, 1, PASS_QUERIES + NUM_PE + 1);
-  job.map_count = pick(test_rand, 2, 300);
+  job.query_count = pick(test_rand, 1, query_max);
+  job.map_count = pick(test_rand, 2, map_max);
   job.query_stride = 128 + 16 * pick(test_rand, 0, 8);
   job.ratio = pick(test_rand, 0, 65535);
   job.query_base = base + 16 * pick(test_rand, 0, 1023);
@@ -833,7 +836,7 @@ task automatic test_random(input int jobs);
   int slot;
   for (int index = 0; index < jobs; index++) begin
     slot = slot_of(job_number);
-    random_job(slot, job);
+    random_job(slot, PASS_QUERIES + NUM_PE + 1, 300, job);
     $display("%0s: job %0d: %0s", test_name, index, job_text(job));
     write_job(job);
     start_job(job, slot);
@@ -841,6 +844,59 @@ task automatic test_random(input int jobs);
     check_end(job, slot, OUTCOME_COMPLETE, int'(job.query_count), 0, $sformatf(
               "random job %0d", index));
     u_check.close_job();
+  end
+endtask
+
+// Random jobs of up to six passes over a short map, each with one upset: a
+// read error on a query or map beat of a random pass, a write error on a
+// random burst, or a STOP between the staged writes and the drain.
+task automatic test_random_upsets(input int jobs);
+  match_job_t job;
+  upset_t upset;
+  int slot;
+  int pass;
+  int first;
+  int burst;
+  int kind;
+  for (int index = 0; index < jobs; index++) begin
+    slot = slot_of(job_number);
+    random_job(slot, 6 * PASS_QUERIES + 3, 24, job);
+    kind  = pick(test_rand, 0, 3);
+    pass  = pick(test_rand, 0, skr_match_model_pass_count(slot) - 1);
+    first = skr_match_model_pass_first(slot, pass);
+    $display("%0s: job %0d: %0s, upset %0d in pass %0d", test_name, index, job_text(job), kind,
+             pass);
+    case (kind)
+      0, 1: begin
+        upset = '{kind: "read_error", default: 0};
+        if (kind == 0) begin
+          upset.error_low = job.query_base + longint'(first) * job.query_stride +
+              16 * pick(test_rand, 0, 7);
+          upset.error_touch = 1;
+        end else begin
+          upset.error_low   = job.map_base + 16 * pick(test_rand, 0, 8 * job.map_count - 1);
+          upset.error_touch = pass + 1;
+        end
+        replay_job(job, slot, upset, OUTCOME_READ_ERROR, first, 32'h1 << ERR_AXI_READ, 1, $sformatf(
+                   "random job %0d, read error in pass %0d", index, pass));
+      end
+      2: begin
+        upset = '{kind: "write_error", default: 0};
+        burst = pick(test_rand, 0, skr_match_model_burst_count(slot) - 1);
+        upset.error_burst = burst + 1;
+        replay_job(job, slot, upset, OUTCOME_WRITE_ERROR, skr_match_model_burst_first(slot, burst),
+                   32'h1 << ERR_AXI_WRITE, 1, $sformatf(
+                   "random job %0d, write error on burst %0d", index, burst));
+      end
+      default: begin
+        measure_phases(job, slot);
+        upset = '{kind: "stop", default: 0};
+        // after the two staged writes that follow the START
+        upset.stop_offset = pick(test_rand, 20, int'(phase_offset["drain"]) + 4);
+        replay_job(job, slot, upset, OUTCOME_STOPPED, -1, 0, 1, $sformatf(
+                   "random job %0d, STOP %0d clocks after the START", index, upset.stop_offset));
+      end
+    endcase
   end
 endtask
 
@@ -1133,6 +1189,7 @@ initial begin
     "counters_at_end": test_counters_at_end(sets);
     "stop_with_error": test_stop_with_error(sets);
     "random": test_random(jobs);
+    "random_upsets": test_random_upsets(jobs);
     "perf": test_perf(sets, perf_label);
     default: check(0, {"unknown test ", test_name});
   endcase
