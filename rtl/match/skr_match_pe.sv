@@ -71,11 +71,12 @@ module skr_match_pe
     dist_t carry_word;
   } redundant_t;
 
-  redundant_t acc_base;
   redundant_t acc_nxt;
   redundant_t acc_r;
-  logic [LOW_W:0] acc_low_r;  // low bits of acc_r added up, with their carry
-  logic acc_end_r;  // acc_r holds a whole slot distance
+  logic [LOW_W:0] end_low_r;  // low bits of the slot distance, with their carry
+  logic [HIGH_W-1:0] end_high_sum_r;
+  logic [HIGH_W-1:0] end_high_carry_r;
+  logic acc_end_r;  // the end_ registers hold a whole slot distance
   dist_t dist_r;
   logic dist_valid_r;
   logic below_best_r;  // dist_r is below the slot's best distance
@@ -146,10 +147,12 @@ module skr_match_pe
 
   // ACCUMULATOR
   // The four sums of a beat join the slot distance in carry-save form, four
-  // levels of full adders. The low bits of the sum and carry words are added
-  // up in the same clock and the high bits in the next, so neither add spans
-  // the whole distance. No carry leaves DIST_W bits, because any three words
-  // that are compressed add up to at most the slot distance.
+  // levels of full adders. No carry leaves DIST_W bits, because any three
+  // words that are compressed add up to at most the slot distance. The
+  // accumulator clears itself with the end beat of a slot, so no clear lies
+  // in front of the adders. The end beat's low bits are added up in the same
+  // clock and its high bits in the next, so neither add spans the whole
+  // distance.
   function automatic redundant_t compress(dist_t a, dist_t b, dist_t c);
     redundant_t result;
     result.sum_word   = a ^ b ^ c;
@@ -161,22 +164,28 @@ module skr_match_pe
     redundant_t first_three;
     redundant_t last_with_acc;
     redundant_t partial;
-    acc_base = start_r[BEAT_STAGES-1] ? '0 : acc_r;
     first_three = compress(DIST_W'(quad_r[0]), DIST_W'(quad_r[1]), DIST_W'(quad_r[2]));
-    last_with_acc = compress(DIST_W'(quad_r[3]), acc_base.sum_word, acc_base.carry_word);
+    last_with_acc = compress(DIST_W'(quad_r[3]), acc_r.sum_word, acc_r.carry_word);
     partial = compress(first_three.sum_word, first_three.carry_word, last_with_acc.sum_word);
     acc_nxt = compress(partial.sum_word, partial.carry_word, last_with_acc.carry_word);
   end
 
+  // A slot that starts after a reset or a flush finds the accumulator cleared
+  // in the clock before its first beat, since no beat is then ahead of it.
   always_ff @(posedge i_clk) begin
-    if (valid_r[BEAT_STAGES-1]) begin
-      acc_r     <= acc_nxt;
-      acc_low_r <= {1'b0, acc_nxt.sum_word[LOW_W-1:0]} + {1'b0, acc_nxt.carry_word[LOW_W-1:0]};
+    if (valid_r[BEAT_STAGES-1]) acc_r <= end_r[BEAT_STAGES-1] ? '0 : acc_nxt;
+    else if (valid_r[BEAT_STAGES-2] && start_r[BEAT_STAGES-2]) acc_r <= '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[BEAT_STAGES-1] && end_r[BEAT_STAGES-1]) begin
+      end_low_r <= {1'b0, acc_nxt.sum_word[LOW_W-1:0]} + {1'b0, acc_nxt.carry_word[LOW_W-1:0]};
+      end_high_sum_r <= acc_nxt.sum_word[DIST_W-1:LOW_W];
+      end_high_carry_r <= acc_nxt.carry_word[DIST_W-1:LOW_W];
     end
     if (acc_end_r) begin
       dist_r <= {
-        acc_r.sum_word[DIST_W-1:LOW_W] + acc_r.carry_word[DIST_W-1:LOW_W] + HIGH_W'(acc_low_r[LOW_W]),
-        acc_low_r[LOW_W-1:0]
+        end_high_sum_r + end_high_carry_r + HIGH_W'(end_low_r[LOW_W]), end_low_r[LOW_W-1:0]
       };
     end
   end
@@ -275,6 +284,11 @@ module skr_match_pe
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       valid_r[BEAT_STAGES-1] && !start_r[BEAT_STAGES-1] |-> !acc_end_r)
   else $error("skr_match_pe: a slot continues past its end beat");
+
+  a_slot_starts_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      valid_r[BEAT_STAGES-1] && start_r[BEAT_STAGES-1] |-> acc_r == '0)
+  else $error("skr_match_pe: a slot starts on an accumulator that is not clear");
 
   // A PE whose slot row holds no query reads store words that were never
   // written, unknown in simulation, so these two skip unknown sums.
