@@ -174,7 +174,6 @@ module skr_match_out
   logic signed [            DIFF_W-1:0] s4_diff_r;  // W
   logic                                 s5_valid_r;
   entry_t                               s5_entry_r;
-  logic                                 s5_last_r;
   logic        [NUM_DIGITS*DIGIT_W-1:0] second_digits;
   logic signed [            DIFF_W-1:0] sum_high;
   logic                                 test_pass;
@@ -217,17 +216,11 @@ module skr_match_out
   assign test_pass = (sum_high > s4_diff_r) ||
       ((sum_high == s4_diff_r) && (s4_sum_r[LOW_W-1:0] != '0));
 
-  always_ff @(posedge i_clk) begin
-    s5_entry_r.burst_end <= 1'b0;
-    s5_entry_r.passed <= test_pass;
-    s5_entry_r.nn <= s4_held_r.drain.nn;
-    s5_entry_r.query <= s4_held_r.query;
-    s5_last_r <= s4_held_r.drain.last;
-  end
-
   // BURST RULE
   // A burst opens at the first result not yet in one, takes at most 16 beats up to
-  // the end of its 4 KB page, and closes early at the last result of a pass.
+  // the end of its 4 KB page, and closes early at the last result of a pass. The
+  // rule is applied as a result enters s5, so the buffer and the burst queue are
+  // written from flops.
   burst_beats_t        open_beats_r;  // results in the open burst
   burst_beats_t        open_limit_r;
   burst_beats_t        open_passed_r;
@@ -236,36 +229,37 @@ module skr_match_out
   burst_beats_t        beats;
   burst_beats_t        passed;
   logic                burst_close;
-  entry_t              buf_entry;
-  burst_t              closed_burst;
+  logic                s5_close_r;
+  burst_t              s5_burst_r;
 
   assign page_beat = result_base_r[BEAT_LSB+:skr_pkg::PAGE_BEAT_W] +
-      s5_entry_r.query[skr_pkg::PAGE_BEAT_W-1:0];
+      s4_held_r.query[skr_pkg::PAGE_BEAT_W-1:0];
   assign limit = (open_beats_r == '0) ? skr_pkg::burst_beats(
       page_beat, skr_pkg::BEATS_LEFT_W'(AXI_MAX_BEATS)
   ) : open_limit_r;
   assign beats = open_beats_r + 1'b1;
-  assign passed = open_passed_r + burst_beats_t'(s5_entry_r.passed);
-  assign burst_close = s5_last_r || (beats == limit);
-
-  always_comb begin
-    buf_entry = s5_entry_r;
-    buf_entry.burst_end = burst_close;
-    closed_burst.beats = beats;
-    closed_burst.passed = passed;
-    closed_burst.pass_end = s5_last_r;
-  end
+  assign passed = open_passed_r + burst_beats_t'(test_pass);
+  assign burst_close = s4_held_r.drain.last || (beats == limit);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       open_beats_r  <= '0;
       open_limit_r  <= '0;
       open_passed_r <= '0;
-    end else if (s5_valid_r) begin
+    end else if (s4_valid_r) begin
       open_beats_r  <= burst_close ? '0 : beats;
       open_limit_r  <= limit;
       open_passed_r <= burst_close ? '0 : passed;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s5_entry_r.burst_end <= burst_close;
+    s5_entry_r.passed <= test_pass;
+    s5_entry_r.nn <= s4_held_r.drain.nn;
+    s5_entry_r.query <= s4_held_r.query;
+    s5_close_r <= burst_close;
+    s5_burst_r <= '{beats: beats, passed: passed, pass_end: s4_held_r.drain.last};
   end
 
   // WRITE BUFFER
@@ -282,7 +276,7 @@ module skr_match_out
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
       .i_push (s5_valid_r),
-      .i_data (buf_entry),
+      .i_data (s5_entry_r),
       .o_full (buf_full),
       .i_pop  (buf_pop),
       .o_data (buf_head),
@@ -312,8 +306,8 @@ module skr_match_out
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
-      .i_push (s5_valid_r && burst_close),
-      .i_data (closed_burst),
+      .i_push (s5_valid_r && s5_close_r),
+      .i_data (s5_burst_r),
       .o_full (burst_q_full),
       .i_pop  (next_load),
       .o_data (burst_q_head),
@@ -408,8 +402,7 @@ module skr_match_out
   // Beats of a burst leave the buffer only after its AW was accepted, into a register
   // slice whose output drives the port.
   logic    [  OWED_W-1:0] w_credit_r;  // beats of accepted AWs still in the buffer
-  logic    [  OWED_W-1:0] w_left_r;  // beats of started bursts not yet accepted on W
-  logic    [  OWED_W-1:0] w_left_nxt;
+  logic    [  OWED_W-1:0] w_left_r;  // beats of accepted AWs not yet accepted on W
   logic                   w_slot_ready;
   logic                   w_done;
   logic                   w_push;
@@ -421,18 +414,13 @@ module skr_match_out
   assign buf_pop = w_push && w_slot_ready;
   assign w_done  = o_axi_wvalid && i_axi_wready;
 
-  always_comb begin
-    w_left_nxt = w_left_r - OWED_W'(w_done);
-    if (grant) w_left_nxt = w_left_nxt + OWED_W'(next_r.beats);
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       w_credit_r <= '0;
       w_left_r   <= '0;
     end else begin
       w_credit_r <= w_credit_r - OWED_W'(buf_pop) + (aw_done ? OWED_W'(awlen_r) + 1'b1 : '0);
-      w_left_r   <= w_left_nxt;
+      w_left_r   <= w_left_r - OWED_W'(w_done) + (aw_done ? OWED_W'(awlen_r) + 1'b1 : '0);
     end
   end
 
@@ -532,13 +520,14 @@ module skr_match_out
   // Taken from the state of the next clock, so a burst that starts in this clock is
   // never reported idle. A closed burst counts as pending until a stop or an error
   // means that it will never start. No burst can start while the unit may become
-  // idle, so the state of the next clock is found without the grant.
+  // idle, so the state of the next clock is found without the grant. An AW still
+  // valid in this clock leaves W beats for the next one, even if it is accepted now.
   logic quiet;
   logic nothing_pending;
 
-  assign quiet = !(awvalid_r && !aw_done) && (w_left_r == OWED_W'(w_done)) &&
+  assign quiet = !awvalid_r && (w_left_r == OWED_W'(w_done)) &&
       (resp_q_count == B_COUNT_W'(b_take));
-  assign nothing_pending = !next_valid_r && burst_q_empty && !(s5_valid_r && burst_close);
+  assign nothing_pending = !next_valid_r && burst_q_empty && !(s5_valid_r && s5_close_r);
   assign idle_nxt = quiet && (block || nothing_pending);
 
   always_ff @(posedge i_clk) begin
@@ -642,7 +631,7 @@ module skr_match_out
 
   a_burst_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s5_valid_r && burst_close |-> !burst_q_full)
+      s5_valid_r && s5_close_r |-> !burst_q_full)
   else $error("skr_match_out: burst queue overflow");
 
   a_idle_quiet :
