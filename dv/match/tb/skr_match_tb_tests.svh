@@ -1109,6 +1109,8 @@ task automatic test_perf(input string name, input string label);
   match_job_t job;
   int slot;
   logic [31:0] beats, runs, busy, passes;
+  string fraction;
+  string outside;
   set_traffic("perf");
   run_set(name, job, slot);
   reg_read(REG_CNT_ARRAY_BEATS, beats);
@@ -1118,10 +1120,15 @@ task automatic test_perf(input string name, input string label);
   check_end(job, slot, OUTCOME_COMPLETE, int'(job.query_count), 0, label);
   u_check.close_job();
   check(runs > 0 && passes > 0, "perf: no run clocks");
-  $display({"perf-match %0s: %0d queries, %0d entries, %0d passes, busy fraction %0.4f (%0d beats",
-            " in %0d run clocks), %0.0f clocks per pass outside the runs, mean read latency %0.1f"
-             }, label, job.query_count, job.map_count, passes, real'(beats) / real'(runs), beats,
-             runs, real'(busy - runs) / real'(passes), u_mem.mean_read_latency());
+  fraction = $sformatf("busy fraction %0.4f (%0d beats in %0d run clocks)",
+                       real'(beats) / real'(runs), beats, runs);
+  outside = $sformatf(
+      "%0.0f clocks per pass outside the runs, mean read latency %0.1f",
+      real'(busy - runs) / real'(passes),
+      u_mem.mean_read_latency()
+  );
+  $display("perf-match %0s: %0d queries, %0d entries, %0d passes, %0s, %0s", label,
+           job.query_count, job.map_count, passes, fraction, outside);
 endtask
 
 // MAIN
