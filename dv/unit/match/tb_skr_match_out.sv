@@ -707,6 +707,12 @@ module tb_skr_match_out;
     plan.passes = '{20};
     run_job(passed_jobs, failed_jobs);
 
+    // Addresses that carry into bit 24, past a 16 MB boundary
+    base_plan("carry_past_16mb");
+    plan.base = 40'h12_34FF_FF00;
+    plan.passes = '{48};
+    run_job(passed_jobs, failed_jobs);
+
     for (int index = 0; index < random_jobs; index++) begin
       random_plan(index);
       run_job(passed_jobs, failed_jobs);
