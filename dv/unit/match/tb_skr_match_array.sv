@@ -763,6 +763,11 @@ module tb_skr_match_array #(
       fail($sformatf("no beat, write or result for %0d clocks, at clock %0d", STALL_LIMIT, clocks));
       finish_run();
     end
+    if (failed > REPORT_LIMIT) begin
+      $display("tb_skr_match_array: more than %0d failures, run ended at clock %0d", REPORT_LIMIT,
+               clocks);
+      finish_run();
+    end
   end
 
   // REPORT
