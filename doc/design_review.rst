@@ -6,8 +6,9 @@ it. They worked concrete cases through it step by step, recomputed its
 budgets and reported only faults they could show. A second reading of the
 plan against the requirements added cases 13 to 17, the review of the
 record merge added cases 18 to 22, faults that later tests found in
-the specification itself are cases 23 to 25, and the layout closure added
-cases 26 to 29. Each row gives the
+the specification itself are cases 23 to 25, the layout closure added
+cases 26 to 29, and the review of the descriptor matcher's plan added cases
+30 to 37. Each row gives the
 failing case, its severity, the fix now in the specification (or the reason
 for none) and the test or run that covers it.
 
@@ -408,3 +409,112 @@ top-level test reached.
        and holds 9 of the frame's 13 records. Each test checks from the
        frame's geometry that octave 3 alone has odd rows.
      - ``frame_pyramid_208x216_s64`` and ``_s128`` against the model
+
+Review of the descriptor matcher
+--------------------------------
+
+The matcher is a block of its own with its own plan. One reviewer with no
+part in it read the requirements and that plan and worked jobs, limits,
+errors and budgets through it. The clock count of a relocalization
+(100,000,000 clocks for 8,000 queries against 100,000 entries), the bytes
+read (about 206 MB), the query store layout, the bit widths and the update
+interval at one slot row came out as the plan states. Cases 30 to 36 are
+that reviewer's, each fixed in the plan before the RTL was written. Case 37
+was found while the sequencer was written against the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 30
+     - Q = 64, N = 100,000, stop in mid-run. Up to 16 map entries stay in
+       the map FIFO and the entry buffers, and a stop in mid-drain leaves
+       results in the write buffer. The next job takes the stale entries as
+       its entries 0 to 15, and its first burst writes the old job's
+       results at its own result base, so it ends done with wrong results.
+     - serious
+     - After a stop or an error the matcher drains every outstanding R
+       beat, completes every started burst and collects every B, then
+       flushes every queue, register and valid bit of the datapath before
+       ``BUSY`` falls.
+     - ``stop_load``, ``stop_run``, ``stop_drain``, ``stop_write`` (and
+       ``_s``), the read and write error tests, each followed by a start in
+       the first clock after the job ends, against the model
+   * - 31
+     - Reset of the matcher alone with eight reads outstanding and a write
+       burst five beats in. A job started right after reset has its first W
+       beats complete the old burst and takes the old job's R beats as its
+       own.
+     - serious
+     - The block has one clock and one reset, so its AXI subordinate is
+       reset with it, as for the engine. A host ends a job without reset by
+       a stop.
+     - ``reset_load``, ``reset_run``, ``reset_drain``, ``reset_write``
+       (and ``reset_write_s``), each with an APB access and a start in the
+       first clock after reset
+   * - 32
+     - Four bursts of Q = 64 get OKAY, SLVERR, OKAY, OKAY. A count of
+       results written with OKAY reads 48, and software trusts results 16
+       to 31, which were never written.
+     - serious
+     - ``CNT_RESULTS`` is the one count of written results and stops at the
+       first burst without OKAY, so results 0 to ``CNT_RESULTS`` - 1 are
+       valid in every outcome.
+     - ``write_error_first``, ``write_error_middle``,
+       ``write_error_last`` (and ``write_error_middle_s``), ``CNT_RESULTS``
+       against the model
+   * - 33
+     - Q = 513: pass 1's map reads fill the map FIFO near the end of run 0,
+       and a map burst that waits for room at the head of the arbiter holds
+       back pass 1's query loads, which run 1 waits for.
+     - minor
+     - The arbiter chooses only among requests whose room is reserved, and
+       a ready query load goes first.
+     - ``sets_pass``, ``multipass_slow`` (and ``_s``) under slow memory
+       with the cycle watchdog, and ``test-match-rd``
+   * - 34
+     - With ``R_BASE`` 0x80 into a 4 KB page, the burst of results 504 to
+       519 spans passes 0 and 1, and results 504 to 511 wait in the write
+       buffer through run 1. A stop or read error in pass 1 then loses
+       them.
+     - minor
+     - Write bursts end with each pass's drain.
+     - ``random_upsets`` (jobs of up to six passes with result bases at
+       random 16-byte offsets in a page, each with a read error, a write
+       error or a stop in a random pass, ``CNT_RESULTS`` against the
+       model) and ``test-match-out`` (bursts closed at a page end and at a
+       pass end from a result base that is not page aligned)
+   * - 35
+     - At U = 1 the map FIFO is written and read every clock, which a FIFO
+       in one one-port macro cannot do, so the array is busy at most half
+       the time.
+     - minor
+     - The map FIFO is the common FIFO, two one-port halves by beat parity
+       with a side register.
+     - ``make perf-match`` (busy fraction at U = 1) and ``test-match-map``
+   * - 36
+     - A stop ends the job with no interrupt source set, so a driver waiting
+       for the interrupt waits forever. A W beat sent before its AW could
+       also be left without an address by a stop.
+     - minor
+     - Every job ends with ``DONE``, stopped or failed included, and the
+       status says which. W never leads AW, and a burst is started when its
+       ``AWVALID`` rises.
+     - ``irq``, the stop tests with the interrupt enabled, and the
+       matcher's AXI checker (W never ahead of AW) in every test
+   * - 37
+     - N = 2 (a sweep of 16 beats) and eight passes. Under the rule that a
+       sweep starts once the last sweep's reads are issued, all eight
+       sweeps are read at the start while load 1 waits for run 0. A read
+       error in sweep 5 stops every later read, so loads 1 to 4 never
+       arrive and the passes before the failing one cannot be written.
+     - serious
+     - Sweep p also waits until load p - 1 is done, so every read of an
+       earlier pass comes before the sweep's first read.
+     - ``read_error_ahead`` (N = 2 and eight passes, a read error in
+       sweep 4) against the model
