@@ -754,3 +754,57 @@ than the work tree's (synthesis keeps a copy of the sources it read), so
    * - ``o_irq``
      - 0
      - 0
+
+Descriptor matcher
+------------------
+
+The matcher is checked at the top level against a bit-exact C model of a
+job (``dv/match/model``), written from its interface specification and
+called from the testbench over DPI-C. The model reads queries and map from
+the same sparse memory as the AXI4 subordinate model, so a test can place
+a job anywhere. It gives every result, the counters of a complete job, the
+plan of write bursts, the code of a refused start and the outcome of each
+error. A NumPy brute force (``match_brute.py``) computes the same results
+on its own and ``make check-match-model`` compares both byte for byte on
+every test set, in the 64 x 8, 8 x 2 and 2 x 1 builds, and on 20,000
+random start configurations.
+
+- The testbench (``dv/match/tb``) shares the engine's memory model, APB
+  master, random numbers, log and AXI protocol rules, which live in files
+  of their own (``skr_tb_base_pkg``, the APB master and AXI rule includes).
+  The memory model can fail only the n-th burst that touches an address
+  range, so an error can be placed in a chosen pass.
+- Its AXI checker places every read in the query span or the map and every
+  write in the result region, checks W never ahead of AW, eight reads at
+  most in flight, no burst across 4 KB and the fixed fields, and requires
+  every result to be written exactly once, in the burst plan of the model.
+- Every result in memory, every counter and every ``STATUS`` field is
+  compared at the end of each job. ``CNT_BUSY_CLOCKS`` and
+  ``CNT_RUN_CLOCKS`` are only bounded, because the specification does not
+  fix them to the clock.
+- A stop or reset point in load, run, drain or write comes from the port
+  events of an undisturbed run of the same job under the same memory seed.
+  The test fails if the two runs part before that point.
+- Tests are listed in ``dv/match/match.mk`` with their plusargs. Names that
+  end in ``_s`` run in the 8 x 2 build. Most tests start from random flop
+  values, the rest from unknown ones. ``make regress-match`` runs the list
+  and the longer jobs on more seeds.
+
+The read engine, query loader, map buffer, results out and PE array have
+unit benches in ``dv/unit/match``, each against expected values computed in
+the bench from the rules. The PE array's bench is written from the port
+list and rules of the design notes alone, with a reference of its own, and
+checks every drained result against exact distances and the tie rule, with
+bubbles, full-rate runs at U = 1, drain pauses and flushes.
+
+The mutant table holds 30 rows over the matcher (rows 50 to 79, 15 in
+control and 15 in the data path), drawn with ``DRAW_TESTS`` naming the unit
+bench of each unit and the top-level list (``test-match``) for the register
+file, start checks, sequencer and top. Two rows survived their first run:
+row 61 (the sequencer's map halt on a stop), which no port shows because a
+stopped run is flushed anyway, is caught by an assertion that every stop
+raises all three unit stops, and row 71 (the carry of the result address
+past bit 23) by a results-out job whose results cross a 16 MB boundary.
+Row 55 made the PE array's bench run into the mutant timeout with
+assertion errors in every clock, so the bench now ends a run once its
+failures pass its report limit.
