@@ -459,7 +459,7 @@ meet the read data, so alignment is local. Neighbouring PEs share one
 ``skr_ram_sp`` of ``NUM_SLOTS`` x 8 words of 256 bits (a fakeram7_64x256 in
 the shipped build).
 
-A PE has 16 lanes, each taking |q - m| of one byte and squaring it. An
+A PE has 16 lanes, each taking the absolute difference of one byte and squaring it. An
 adder tree sums the squares into 20 bits and an accumulator sums the eight
 beats of a slot into the 23-bit distance. After beat 7 the PE updates the
 2-NN state of that slot by the rule of the interface specification, with a
