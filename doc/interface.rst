@@ -107,7 +107,7 @@ Reset
 
 ``i_rst_n`` low on a rising edge of ``i_clk`` resets every register of the
 engine to the reset value given below, ends any frame, discards any pending
-start and clears both ring indices and every counter. While reset is held,
+start and clears both ring indices, every counter and every frame-end copy. While reset is held,
 ``o_pready`` is low, ``o_axi_arvalid``, ``o_axi_awvalid``, ``o_axi_wvalid``,
 ``o_axi_rready`` and ``o_axi_bready`` are low and ``o_irq`` is low, so
 neither port accepts a transfer. Bursts that were in flight when reset was
@@ -157,7 +157,7 @@ frame affects only the next one. Live registers act at once.
      - live
      - build
      - bit 0 ``DESC_EN``, bit 1 ``BUDGET_EN``, bits 15:12 major version
-       (1), bits 11:8 minor version (1)
+       (1), bits 11:8 minor version (2)
    * - 0x008
      - ``CTRL``
      - WO
@@ -331,6 +331,13 @@ frame affects only the next one. Live registers act at once.
      - live
      - 0
      - see the counter table
+   * - 0x180 to 0x1D0
+     - frame-end copies
+     - RO
+     - live
+     - 0
+     - ``LAST_CNT_<name>`` at the offset of ``CNT_<name>`` plus 0x80, see
+       the counter table
    * - 0x400 + 0x200 b + 0x40 s + 4 t
      - ``COEF[b][s][t]``
      - RW
@@ -349,6 +356,15 @@ Counters
 
 Every counter is 32 bits, cleared when a frame begins, counts during the
 frame, holds its value after the frame ends and saturates at 2^32 - 1.
+
+Each counter also has a frame-end copy, ``LAST_CNT_<name>``, at its own
+offset plus 0x80 (0x180 to 0x1D0). When a frame ends, every copy takes the
+final value of its counter. The copies read those values from the clock in
+which ``INT_STATUS.DONE`` first reads 1, and keep them until the next frame
+ends or a reset clears them. A held start begins in the clock ``DONE`` is
+set and clears the counters, so a host that runs frames back to back reads
+the finished frame's counts from the copies. A refused start and an abort
+while no frame runs change neither the counters nor the copies.
 
 .. list-table::
    :header-rows: 1
@@ -449,7 +465,8 @@ Interrupt
 
 - ``DONE``: set in the clock after the engine becomes idle at the end of a
   frame, whether it ended normally, on an AXI error or by abort. Every
-  counter of the frame is final by then. The engine issues no further AXI
+  counter of the frame is final by then, and so is its frame-end copy,
+  which a held start that begins then leaves in place. The engine issues no further AXI
   request after the frame ends unless a new frame begins. A held start that
   begins at that moment does so in the clock in which ``DONE`` is set.
 - ``ERROR``: set in the clock any of ``ERR_INFO.CFG``, ``AXI_READ``,

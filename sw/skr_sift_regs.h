@@ -61,6 +61,10 @@
 #define SKR_CNT_MERGE_CYCLES    0x150u
 #define SKR_NUM_COUNTERS        21u
 
+/* Frame-end copy of the counter at offset c, final from the clock DONE reads 1 until the next frame ends */
+#define SKR_LAST_CNT(c)         ((c) + 0x080u)
+#define SKR_LAST_CNT_FIRST      0x180u
+
 /* Coefficient t (0 to 15) of scale s (0 to 5) in bank b (0 for octave 0, 1 for octaves 1 to 3) */
 #define SKR_COEF(b, s, t)       (0x400u + 0x200u * (b) + 0x40u * (s) + 4u * (t))
 #define SKR_NUM_BANKS           2u
@@ -81,7 +85,7 @@
 #define SKR_BUILD_MINOR_SHIFT   8u
 #define SKR_BUILD_MINOR_MASK    (0xFu << SKR_BUILD_MINOR_SHIFT)
 #define SKR_BUILD_MAJOR         1u
-#define SKR_BUILD_MINOR         1u
+#define SKR_BUILD_MINOR         2u
 #define SKR_BUILD_VERSION       (SKR_BUILD_MAJOR << 4 | SKR_BUILD_MINOR)
 
 /* CTRL */
