@@ -480,8 +480,11 @@ Results are written in query order. Each write burst starts at the first
 result not yet written and holds the longest run of results that stays
 within 16 beats, within one 4 KB page and within one pass. Every result
 beat has all strobes set. A burst's address is issued only once all of its
-beats are ready, and W never leads AW, so every started burst completes
-without waiting on the array. The last results of a pass therefore go out
+beats are ready, and no ``WVALID`` comes before the ``AWVALID`` of its
+burst, so every started burst completes without waiting on the array. A
+burst's W beats do not wait for its AW handshake: its first ``WVALID`` may
+rise in the clock its ``AWVALID`` rises or later, before or after
+``AWREADY``, and W follows the order of AW. The last results of a pass therefore go out
 as soon as they are drained, in a burst of their own.
 
 End of a job
@@ -553,7 +556,8 @@ AXI4 use
   running job. ``o_axi_rready`` is high whenever the matcher is out of
   reset.
 - Writes use ``AWID`` 0 with the same burst rules, and lie inside the
-  result region of the running job. W never leads AW. ``o_axi_bready`` is
+  result region of the running job. No ``WVALID`` comes before the
+  ``AWVALID`` of its burst. ``o_axi_bready`` is
   high whenever the matcher is out of reset.
 - Every request has ``AxLOCK`` 0, ``AxCACHE`` 0b0011, ``AxPROT`` 0 and
   ``AxQOS`` 0.
