@@ -59,6 +59,7 @@ module skr_tb_axi_mem
   longint write_error_low = 0;
   longint write_error_high = 0;
   logic [1:0] write_error_resp = AXI_RESP_SLVERR;
+  bit aw_waits_for_w = 0;  // AWREADY only in a clock with WVALID high
 
   // HELD TRANSFERS
   longint aw_stall_addr = -1;  // AWREADY drops after a handshake at this address
@@ -87,6 +88,12 @@ module skr_tb_axi_mem
   beat_t data_queue[$];
   int read_beat = 0;
   int write_beat = 0;
+
+  // In the waiting mode WVALID gates AWREADY in the same clock. A
+  // subordinate would register this path, but the gate keeps AWREADY low
+  // in every clock without WVALID.
+  logic awready_r;
+  assign o_awready = awready_r && (!aw_waits_for_w || i_wvalid);
 
   function automatic bit chance(int unsigned percent);
     return pick(rand_state, 0, 99) < percent;
@@ -134,7 +141,7 @@ module skr_tb_axi_mem
       write_beat = 0;
       o_arready <= 0;
       o_rvalid  <= 0;
-      o_awready <= 0;
+      awready_r <= 0;
       o_wready  <= 0;
       o_bvalid  <= 0;
       aw_stalled = 0;
@@ -207,7 +214,7 @@ module skr_tb_axi_mem
         write_queue.push_back(burst);
       end
       if (o_wready && i_wvalid) data_queue.push_back('{data: i_wdata, strb: i_wstrb});
-      o_awready <= !aw_stalled && write_queue.size() < 32 && chance(traffic.ready_percent);
+      awready_r <= !aw_stalled && write_queue.size() < 32 && chance(traffic.ready_percent);
       o_wready  <= data_queue.size() < 64 && chance(traffic.ready_percent);
 
       // A failed burst leaves memory untouched.
