@@ -284,9 +284,11 @@ module skr_match_tb_axi_check
   `include "skr_tb_axi_rules.svh"
 
   // MATCHER RULES
-  // W never leads AW: the burst of a W beat has raised AWVALID by then.
+  // No WVALID before the AWVALID of its burst. A W burst may end before
+  // its AW handshake, so a waiting AWVALID counts as one burst, not as
+  // leave for any W beat.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wvalid |-> aw_count > w_bursts || i_awvalid)
+    i_wvalid |-> aw_count + int'(i_awvalid) > w_bursts)
   else fail("WVALID before the AWVALID of its burst");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reads_outstanding <= AXI_MAX_READS)

@@ -336,8 +336,14 @@ module tb_skr_match_out;
       w_beats_done <= 0;
       b_queue.delete();
     end else begin
+      // W beats of a burst may go out from the clock its AWVALID rises,
+      // before AWREADY.
       if (awvalid && !aw_prev_wait) begin
         burst_t expect_burst;
+        w_burst_t open;
+        open.burst = aw_started;
+        open.beats = int'(awlen) + 1;
+        w_open.push_back(open);
         aw_started <= aw_started + 1;
         if (stop_seen) aw_after_stop++;
         if (aw_started >= bursts.size()) begin
@@ -364,19 +370,11 @@ module tb_skr_match_out;
           fail("AW attributes differ from ID 0, 16-byte INCR, cache 0011, no lock, prot or qos");
       end
       aw_prev_wait <= awvalid && !awready;
-      if (awvalid && awready) begin
-        w_burst_t open;
-        open.burst = aw_accepted;
-        open.beats = int'(awlen) + 1;
-        w_open.push_back(open);
-        aw_accepted <= aw_accepted + 1;
-      end
+      if (awvalid && awready) aw_accepted <= aw_accepted + 1;
 
-      if (wvalid && w_open.size() == 0 && !awvalid) fail("WVALID before its AWVALID");
+      if (wvalid && w_open.size() == 0) fail("WVALID before the AWVALID of its burst");
       if (wvalid && wready) begin
-        if (w_open.size() == 0) begin
-          fail("W beat accepted with no accepted AW");
-        end else begin
+        if (w_open.size() != 0) begin
           int burst;
           int query;
           burst = w_open[0].burst;
