@@ -65,7 +65,7 @@ MATCH_TESTS := regs irq refuse sets_edges sets_pass sets_multi sets_sift sets_pl
   write_error_first write_error_middle write_error_last $(MATCH_STOPS) end_start start_busy \
   start_stop staged stop_checking start_checking meet_end_stop meet_end_w1c meet_end_stop_minus1 \
   meet_end_stop_minus2 counters_at_end stop_with_error $(MATCH_RESETS) \
-  multipass_slow random random_harsh random_upsets \
+  multipass_slow random random_harsh random_upsets aw_waits_for_w aw_waits_for_w_stop \
   regs_s refuse_s sets_edges_s sets_multi_s sets_planted_s sets_planted_harsh_s sets_ratio_s \
   sets_pages_s read_error_map_p1_s read_error_ahead_s write_error_middle_s stop_run_s stop_drain_s end_start_s \
   reset_write_s multipass_slow_s random_s random_upsets_s
@@ -119,6 +119,10 @@ MATCH_ARGS.counters_at_end := +TEST=counters_at_end +SETS=rand_q64_n257
 MATCH_ARGS.stop_with_error := +TEST=stop_with_error +SETS=rand_q64_n257
 # Passes of U = 8 and U = 1 behind slow memory, under the cycle watchdog.
 MATCH_ARGS.multipass_slow := +TEST=sets +SETS=rand_q576_n257 +TRAFFIC=slow
+# A memory whose AWREADY waits for WVALID, with a job run to its end and
+# one stopped in its first write burst.
+MATCH_ARGS.aw_waits_for_w := +TEST=aw_waits +SETS=rand_q100_n40 +TRAFFIC=fast +WHICH=complete
+MATCH_ARGS.aw_waits_for_w_stop := +TEST=aw_waits +SETS=rand_q100_n40 +TRAFFIC=fast +WHICH=stop
 
 MATCH_ARGS.regs_s := +TEST=regs
 MATCH_ARGS.refuse_s := +TEST=refuse +SETS=rand_q9_n257

@@ -206,6 +206,7 @@ def sets(model_lib):
     random_set(520, 4096)
     random_set(1024, 4096)
     random_set(64, 4096)
+    random_set(100, 40)
     table["sift_rot30"] = lambda: sift_job(model_lib, "mixed_rot30_256x256")
     table["sift_zoom125"] = lambda: sift_job(model_lib, "mixed_zoom125_240x240")
     table["planted"] = lambda: planted(np.random.default_rng(11), 70, 1000)

@@ -900,6 +900,87 @@ task automatic test_random_upsets(input int jobs);
   end
 endtask
 
+// WRITES BEHIND AN AWREADY THAT WAITS FOR WVALID
+localparam longint STOP_END_CLOCKS = 5000;  // watchdog after the STOP
+int aw_rises = 0;  // bursts whose AWVALID has risen
+int w_lasts = 0;
+longint aw_alone = 0;  // clocks in a row with AWVALID high and WVALID low
+bit aw_waiting = 0;
+
+always @(posedge clk)
+  if (rst_n !== 1'b1) begin
+    aw_waiting = 0;
+    aw_alone   = 0;
+  end else begin
+    if (awvalid === 1'b1 && !aw_waiting) aw_rises++;
+    aw_waiting = awvalid === 1'b1 && awready !== 1'b1;
+    if (wvalid === 1'b1 && wready === 1'b1 && wlast === 1'b1) w_lasts++;
+    aw_alone = awvalid === 1'b1 && wvalid !== 1'b1 ? aw_alone + 1 : 0;
+  end
+
+// The write channels are reported just before the watchdog ends the run.
+task automatic wait_end_or_report(input string what, input int rises_start, input int lasts_start);
+  while (irq_rise <= start_edge && cycle < watchdog_limit - 3) @(posedge clk);
+  if (irq_rise <= start_edge)
+    $display(
+        "%0s: %0s: no end by cycle %0d, AWVALID %0b AWREADY %0b WVALID %0b, AWVALID high and WVALID low for %0d clocks, %0d bursts started, %0d W bursts",
+        test_name, what, cycle, awvalid, awready, wvalid, aw_alone, aw_rises - rises_start,
+        w_lasts - lasts_start);
+  wait_end();
+endtask
+
+// One job whose results go to a memory that raises AWREADY only with
+// WVALID, run to its end or stopped in its first write burst.
+task automatic test_aw_waits(input string name, input bit stop);
+  match_job_t job;
+  int slot = slot_of(job_number);
+  int rises_start;
+  int lasts_start;
+  int rises_before;  // before the STOP's access phase
+  int bursts;
+  int results_low;
+  longint stop_edge;
+  int unsigned ticket;
+  logic [31:0] value;
+  bit error, ready_first;
+  u_mem.aw_waits_for_w = 1;
+  prepare_set(name, slot, job);
+  bursts = skr_match_model_burst_count(slot);
+  write_job(job);
+  rises_start = aw_rises;
+  lasts_start = w_lasts;
+  start_job(job, slot);
+  if (!stop) begin
+    wait_end_or_report("job", rises_start, lasts_start);
+    check_end(job, slot, OUTCOME_COMPLETE, int'(job.query_count), 0, "job");
+  end else begin
+    do begin
+      @(posedge clk);
+    end while (awvalid !== 1'b1);
+    stop_edge = cycle + 4;
+    ticket = skr_tb_apb::post(APB_TIMED, 1, REG_CTRL, 32'h1 << CTRL_STOP, 4'hF, int'(stop_edge));
+    watchdog_limit = stop_edge + STOP_END_CLOCKS;
+    wait (cycle >= stop_edge - 1);
+    @(negedge clk);
+    rises_before = aw_rises - rises_start;
+    check(rises_before > w_lasts - lasts_start, "no write burst in progress at the STOP");
+    wait_end_or_report("STOP in a write burst", rises_start, lasts_start);
+    skr_tb_apb::collect(ticket, value, error, ready_first);
+    check(!error, "PSLVERR on the STOP");
+    // every burst whose AWVALID rose before the STOP is written
+    results_low = rises_before >= bursts ? int'(job.query_count) :
+        skr_match_model_burst_first(slot, rises_before);
+    reg_read(REG_CNT_RESULTS, value);
+    check(int'(value) >= results_low, $sformatf(
+          "CNT_RESULTS %0d below the %0d results of the %0d bursts started before the STOP",
+          value, results_low, rises_before));
+    check_end(job, slot, OUTCOME_STOPPED, -1, 0, "STOP in a write burst");
+  end
+  u_check.close_job();
+  $display("%0s: %0d of %0d bursts started, %0d W bursts", test_name, aw_rises - rises_start,
+           bursts, w_lasts - lasts_start);
+endtask
+
 // A START while the last one is checked is ignored and flagged.
 task automatic test_start_checking(input string name);
   match_job_t job;
@@ -1198,6 +1279,7 @@ initial begin
     "random": test_random(jobs);
     "random_upsets": test_random_upsets(jobs);
     "perf": test_perf(sets, perf_label);
+    "aw_waits": test_aw_waits(sets, which == "stop");
     default: check(0, {"unknown test ", test_name});
   endcase
   repeat (20) @(posedge clk);
