@@ -773,11 +773,13 @@ random start configurations.
   master, random numbers, log and AXI protocol rules, which live in files
   of their own (``skr_tb_base_pkg``, the APB master and AXI rule includes).
   The memory model can fail only the n-th burst that touches an address
-  range, so an error can be placed in a chosen pass.
+  range, so an error can be placed in a chosen pass. It can also raise
+  AWREADY only in a clock in which WVALID is high.
 - Its AXI checker places every read in the query span or the map and every
-  write in the result region, checks W never ahead of AW, eight reads at
-  most in flight, no burst across 4 KB and the fixed fields, and requires
-  every result to be written exactly once, in the burst plan of the model.
+  write in the result region, checks that no WVALID comes before the
+  AWVALID of its burst (W may lead the AW handshake), eight reads at most
+  in flight, no burst across 4 KB and the fixed fields, and requires every
+  result to be written exactly once, in the burst plan of the model.
 - Every result in memory, every counter and every ``STATUS`` field is
   compared at the end of each job. ``CNT_BUSY_CLOCKS`` and
   ``CNT_RUN_CLOCKS`` are only bounded, because the specification does not
@@ -785,6 +787,13 @@ random start configurations.
 - A stop or reset point in load, run, drain or write comes from the port
   events of an undisturbed run of the same job under the same memory seed.
   The test fails if the two runs part before that point.
+- ``aw_waits_for_w`` and ``aw_waits_for_w_stop`` run a job of 100
+  queries against 40 entries behind the memory whose AWREADY waits for
+  WVALID, with every other channel ready at once. The first must complete
+  with outcome 0. The second writes STOP four clocks after the first
+  AWVALID rises and must end with outcome 1, with every burst whose
+  AWVALID rose before the STOP written. A deadlock fails either test at
+  the cycle watchdog, whose report gives the state of AWVALID and WVALID.
 - Tests are listed in ``dv/match/match.mk`` with their plusargs. Names that
   end in ``_s`` run in the 8 x 2 build. Most tests start from random flop
   values, the rest from unknown ones. ``make regress-match`` runs the list
