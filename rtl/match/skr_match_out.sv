@@ -399,10 +399,11 @@ module skr_match_out
   assign o_axi_awqos   = '0;
 
   // WRITE DATA
-  // Beats of a burst leave the buffer only after its AW was accepted, into a register
-  // slice whose output drives the port.
-  logic    [  OWED_W-1:0] w_credit_r;  // beats of accepted AWs still in the buffer
-  logic    [  OWED_W-1:0] w_left_r;  // beats of accepted AWs not yet accepted on W
+  // The beats of a burst are released at its grant and do not wait for AWREADY,
+  // because a subordinate may hold AWREADY until it sees WVALID. The register slice
+  // that drives the port puts the first WVALID a clock or more after its AWVALID.
+  logic    [  OWED_W-1:0] w_credit_r;  // beats of started bursts still in the buffer
+  logic    [  OWED_W-1:0] w_left_r;  // beats of started bursts not yet taken on W
   logic                   w_slot_ready;
   logic                   w_done;
   logic                   w_push;
@@ -419,8 +420,8 @@ module skr_match_out
       w_credit_r <= '0;
       w_left_r   <= '0;
     end else begin
-      w_credit_r <= w_credit_r - OWED_W'(buf_pop) + (aw_done ? OWED_W'(awlen_r) + 1'b1 : '0);
-      w_left_r   <= w_left_r - OWED_W'(w_done) + (aw_done ? OWED_W'(awlen_r) + 1'b1 : '0);
+      w_credit_r <= w_credit_r - OWED_W'(buf_pop) + (grant ? OWED_W'(next_r.beats) : '0);
+      w_left_r   <= w_left_r - OWED_W'(w_done) + (grant ? OWED_W'(next_r.beats) : '0);
     end
   end
 
@@ -520,8 +521,7 @@ module skr_match_out
   // Taken from the state of the next clock, so a burst that starts in this clock is
   // never reported idle. A closed burst counts as pending until a stop or an error
   // means that it will never start. No burst can start while the unit may become
-  // idle, so the state of the next clock is found without the grant. An AW still
-  // valid in this clock leaves W beats for the next one, even if it is accepted now.
+  // idle, so the state of the next clock is found without the grant.
   logic quiet;
   logic nothing_pending;
 
@@ -539,23 +539,28 @@ module skr_match_out
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [OWED_W-1:0] w_allowed_r;  // W beats whose AW has been accepted
+  logic [OWED_W-1:0] w_allowed_r;  // W beats of presented AWs not yet taken
   logic [skr_pkg::AXI_LEN_W:0] w_beat_r;  // beat of the burst at the head of W
   logic [skr_pkg::AXI_LEN_W-1:0] w_len_q[$];
   logic aw_wait;
+  logic aw_wait_r;
+  logic aw_new;  // AWVALID of a burst presented for the first time
   logic [AXI_ADDR_W+skr_pkg::AXI_LEN_W:0] aw_word;
 
   assign aw_wait = awvalid_r && !i_axi_awready;
+  assign aw_new = awvalid_r && !aw_wait_r;
   assign aw_word = {awvalid_r, awaddr_r, awlen_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       w_allowed_r <= '0;
       w_beat_r    <= '0;
+      aw_wait_r   <= 1'b0;
       w_len_q.delete();
     end else begin
-      w_allowed_r <= w_allowed_r + (aw_done ? OWED_W'(awlen_r) + 1'b1 : '0) - OWED_W'(w_done);
-      if (aw_done) w_len_q.push_back(awlen_r);
+      w_allowed_r <= w_allowed_r + (aw_new ? OWED_W'(awlen_r) + 1'b1 : '0) - OWED_W'(w_done);
+      aw_wait_r   <= aw_wait;
+      if (aw_new) w_len_q.push_back(awlen_r);
       if (w_done) begin
         if (o_axi_wlast) begin
           w_beat_r <= '0;
@@ -590,25 +595,25 @@ module skr_match_out
       (awlen_r < skr_pkg::AXI_LEN_W'(AXI_MAX_BEATS)))
   else $error("skr_match_out: write burst crosses a 4 KB page or exceeds 16 beats");
 
-  a_w_after_aw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_wvalid |-> (w_allowed_r != '0))
-  else $error("skr_match_out: W beat before its AW was accepted");
+  a_w_after_awvalid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_wvalid |-> (w_allowed_r != '0) || aw_new)
+  else $error("skr_match_out: WVALID before the AWVALID of its burst");
 
   a_w_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      w_done |-> (w_len_q.size() != 0) &&
-      (o_axi_wlast == (w_beat_r == {1'b0, w_len_q[0]})))
+      w_done |-> ((w_len_q.size() != 0) || aw_new) &&
+      (o_axi_wlast == (w_beat_r == {1'b0, (w_len_q.size() != 0) ? w_len_q[0] : awlen_r})))
   else $error("skr_match_out: WLAST does not end the burst of its AW");
 
   a_credit_in_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (w_credit_r != '0) |-> (OWED_W'(buf_count) >= w_credit_r))
-  else $error("skr_match_out: accepted burst with beats missing from the buffer");
+  else $error("skr_match_out: started burst with beats missing from the buffer");
 
   a_burst_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant |-> (OWED_W'(buf_count) >= w_credit_r + (awvalid_r ? OWED_W'(awlen_r) + 1'b1 : '0) +
-      OWED_W'(next_r.beats)))
+      grant |-> (OWED_W'(buf_count) >= w_credit_r + OWED_W'(next_r.beats)))
   else $error("skr_match_out: burst started before all its beats were buffered");
 
   a_responses_bound :

@@ -22,6 +22,8 @@ module tb_skr_match_out;
     int    passes[$];
     int    drain_rate;  // percent of clocks with a result offered
     int    aw_rate;  // percent of clocks with AWREADY
+    bit    aw_waits_w;  // AWREADY only once its burst's WVALID has been seen
+    bit    w_ahead;  // a burst must end on W before its AW is taken
     int    w_rate;
     int    b_delay;  // most clocks from WLAST to B
     end_e  ending;
@@ -272,6 +274,9 @@ module tb_skr_match_out;
   w_burst_t w_open                                                          [$];
   int       w_beat;
   int       w_beats_done;
+  int       w_bursts_done;  // bursts whose WLAST was taken
+  int       w_ahead_bursts;  // of these, taken before their AW
+  int       b_owed;  // bursts with a response queued or sent
   b_resp_t  b_queue                                                         [$];
   int       b_sent;
   int       b_errors_sent;
@@ -281,18 +286,26 @@ module tb_skr_match_out;
 
   always @(posedge clk) stop_seen <= rst_n && !flush && out_stop;
 
+  bit aw_draw;
+  bit aw_waits_w;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      awready <= 1'b0;
+      aw_draw <= 1'b0;
       wready  <= 1'b0;
       bvalid  <= 1'b0;
       bid     <= '0;
       bresp   <= '0;
     end else begin
-      awready <= ($urandom_range(99) < plan.aw_rate);
+      aw_draw <= ($urandom_range(99) < plan.aw_rate);
       wready  <= ($urandom_range(99) < plan.w_rate);
     end
   end
+
+  // A subordinate may hold AWREADY low until the WVALID of the same burst, which it
+  // sees in this clock or has seen before.
+  assign awready = aw_draw && (!aw_waits_w || (w_bursts_done > aw_accepted) ||
+                               ((w_bursts_done == aw_accepted) && (wvalid || w_beat != 0)));
 
   logic [AXI_ID_W+AXI_ADDR_W+7:0] aw_word_r;
   logic [AXI_DATA_W+AXI_STRB_W:0] w_word_r;
@@ -328,16 +341,29 @@ module tb_skr_match_out;
   // the same clock
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      aw_started   <= 0;
-      aw_accepted  <= 0;
-      aw_prev_wait <= 1'b0;
+      aw_started     <= 0;
+      aw_accepted    <= 0;
+      aw_prev_wait   <= 1'b0;
       w_open.delete();
-      w_beat       <= 0;
-      w_beats_done <= 0;
+      w_beat         <= 0;
+      w_beats_done   <= 0;
+      w_bursts_done  <= 0;
+      w_ahead_bursts <= 0;
+      b_owed         <= 0;
       b_queue.delete();
     end else begin
+      int accepted;
+      int w_ended;
+      accepted = aw_accepted;
+      w_ended  = w_bursts_done;
+
+      // A burst's W beats may flow from the clock its AWVALID rises
       if (awvalid && !aw_prev_wait) begin
         burst_t expect_burst;
+        w_burst_t open;
+        open.burst = aw_started;
+        open.beats = int'(awlen) + 1;
+        w_open.push_back(open);
         aw_started <= aw_started + 1;
         if (stop_seen) aw_after_stop++;
         if (aw_started >= bursts.size()) begin
@@ -364,19 +390,12 @@ module tb_skr_match_out;
           fail("AW attributes differ from ID 0, 16-byte INCR, cache 0011, no lock, prot or qos");
       end
       aw_prev_wait <= awvalid && !awready;
-      if (awvalid && awready) begin
-        w_burst_t open;
-        open.burst = aw_accepted;
-        open.beats = int'(awlen) + 1;
-        w_open.push_back(open);
-        aw_accepted <= aw_accepted + 1;
-      end
+      if (awvalid && awready) accepted++;
+      aw_accepted <= accepted;
 
-      if (wvalid && w_open.size() == 0 && !awvalid) fail("WVALID before its AWVALID");
+      if (wvalid && w_open.size() == 0) fail("WVALID before the AWVALID of its burst");
       if (wvalid && wready) begin
-        if (w_open.size() == 0) begin
-          fail("W beat accepted with no accepted AW");
-        end else begin
+        if (w_open.size() != 0) begin
           int burst;
           int query;
           burst = w_open[0].burst;
@@ -398,17 +417,25 @@ module tb_skr_match_out;
             fail($sformatf("WLAST %0d on beat %0d of %0d", wlast, w_beat, w_open[0].beats));
           w_beats_done <= w_beats_done + 1;
           if (w_beat == w_open[0].beats - 1) begin
-            b_resp_t resp;
-            resp.burst = burst;
-            resp.due   = now + $urandom_range(plan.b_delay);
-            resp.bad   = 1'b0;
-            b_queue.push_back(resp);
             void'(w_open.pop_front());
+            if (w_ended >= accepted) w_ahead_bursts <= w_ahead_bursts + 1;
+            w_ended++;
             w_beat <= 0;
           end else begin
             w_beat <= w_beat + 1;
           end
         end
+      end
+      w_bursts_done <= w_ended;
+
+      // A response is owed once both the AW and the last W beat of its burst are taken
+      if (b_owed < accepted && b_owed < w_ended) begin
+        b_resp_t resp;
+        resp.burst = b_owed;
+        resp.due   = now + $urandom_range(plan.b_delay);
+        resp.bad   = 1'b0;
+        b_queue.push_back(resp);
+        b_owed <= b_owed + 1;
       end
     end
   end
@@ -505,6 +532,7 @@ module tb_skr_match_out;
     drain_on = 1'b0;
     out_stop = 1'b0;
     aw_after_stop = 0;
+    aw_waits_w = plan.aw_waits_w;
     @(negedge clk);
     flush = 1'b0;
     job = '0;
@@ -528,10 +556,12 @@ module tb_skr_match_out;
         out_stop = 1'b1;
       end
       END_STOP: begin
-        // Stop while the chosen burst is part way through W
+        // Stop while the chosen burst is part way through W, and with an AW
+        // waiting when AWREADY waits for W
         while (!(wvalid && wready && !wlast && w_open.size() != 0 &&
-                 w_open[0].burst >= plan.stop_burst) && sum_passes < plan.passes.size() &&
-               now - start < JOB_CLOCKS)
+                 w_open[0].burst >= plan.stop_burst &&
+                 (!plan.aw_waits_w || (awvalid && !awready))) &&
+               sum_passes < plan.passes.size() && now - start < JOB_CLOCKS)
         @(posedge clk);
         @(negedge clk);
         out_stop = 1'b1;
@@ -564,6 +594,7 @@ module tb_skr_match_out;
     if (b_sent != aw_started) fail($sformatf("%0d responses for %0d bursts", b_sent, aw_started));
     if (w_open.size() != 0) fail("a started burst did not complete its W beats");
     if (aw_after_stop != 0) fail($sformatf("%0d bursts started after the stop", aw_after_stop));
+    if (plan.w_ahead && w_ahead_bursts == 0) fail("no burst ended on W before its AW was taken");
     if (sum_results != expect_results || sum_passed != expect_passed || sum_passes != expect_passes)
       fail($sformatf(
            "counted %0d results, %0d passed, %0d passes, expected %0d, %0d, %0d",
@@ -604,6 +635,8 @@ module tb_skr_match_out;
     plan.passes.delete();
     plan.drain_rate = 100;
     plan.aw_rate = 100;
+    plan.aw_waits_w = 1'b0;
+    plan.w_ahead = 1'b0;
     plan.w_rate = 100;
     plan.b_delay = 4;
     plan.ending = END_NORMAL;
@@ -629,6 +662,7 @@ module tb_skr_match_out;
     plan.passes.push_back((p < passes - 1) ? $urandom_range(1, 3) * 64 : $urandom_range(1, 200));
     plan.drain_rate = $urandom_range(30, 100);
     plan.aw_rate = $urandom_range(10, 100);
+    plan.aw_waits_w = ($urandom_range(3) == 0);
     plan.w_rate = $urandom_range(10, 100);
     plan.b_delay = $urandom_range(0, 60);
     case ($urandom_range(
@@ -705,6 +739,35 @@ module tb_skr_match_out;
     // The next job numbers its results from 0 again
     base_plan("after_stop");
     plan.passes = '{20};
+    run_job(passed_jobs, failed_jobs);
+
+    // AWREADY only with the WVALID of its burst, and every other channel ready
+    base_plan("aw_waits_for_w");
+    plan.passes = '{100};
+    plan.aw_waits_w = 1'b1;
+    run_job(passed_jobs, failed_jobs);
+
+    // The same with AWREADY late and rare, so that whole bursts pass on W first
+    // and several started bursts wait for their responses
+    base_plan("aw_waits_for_w_slow");
+    plan.base = 40'h00_0000_0FC0;
+    plan.passes = '{64, 3, 1, 90};
+    plan.aw_waits_w = 1'b1;
+    plan.w_ahead = 1'b1;
+    plan.aw_rate = 3;
+    plan.w_rate = 80;
+    plan.b_delay = 50;
+    run_job(passed_jobs, failed_jobs);
+
+    // Stop with an AW waiting for AWREADY and its W beats under way
+    base_plan("aw_waits_for_w_stop");
+    plan.passes = '{128, 40};
+    plan.aw_waits_w = 1'b1;
+    plan.aw_rate = 20;
+    plan.w_rate = 50;
+    plan.b_delay = 20;
+    plan.ending = END_STOP;
+    plan.stop_burst = 2;
     run_job(passed_jobs, failed_jobs);
 
     // Addresses that carry into bit 24, past a 16 MB boundary
