@@ -526,8 +526,15 @@ the start of the job. The ratio test d1 x 65,536 < R x d2 is a 16 x 23
 multiply with its own pipeline stage. Formatted results wait in a write
 buffer of ``WRITE_BUFFER_BEATS`` beats until their burst is complete under
 the rule of the interface specification (16 beats, the end of a 4 KB page,
-or the last result of a pass). Then AW is issued, and W follows it. A queue
-holds each started burst's result and pass counts until its B response.
+or the last result of a pass). Then AW is issued. The burst's W beats are
+released from the buffer when its AW is granted, and a register slice puts
+the first of them on the port a clock or more after its ``AWVALID``. They
+do not wait for ``AWREADY``, because a memory may hold ``AWREADY`` until it
+sees ``WVALID``. Bursts are granted one at a time in buffer order, which
+keeps W in the order of AW. A queue holds each started burst's result and
+pass counts until its B response. After a stop or a failed response no
+burst is granted, and every burst already granted sends its W beats and
+collects its B.
 
 Memories
 --------
