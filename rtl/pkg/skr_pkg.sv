@@ -214,11 +214,12 @@ package skr_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_DROP_KP_STOP = 12'h14C;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_MERGE_CYCLES = 12'h150;
   localparam int unsigned NUM_COUNTERS = 21;
+  localparam logic [APB_ADDR_W-1:0] REG_LAST_CNT_OFFSET = 12'h080;  // LAST_CNT_<name> at CNT_<name> + 0x80
 
   localparam logic [APB_ADDR_W-1:0] REG_COEF = 12'h400;  // + 0x200 bank + 0x40 scale + 4 tap
 
   localparam logic [31:0] ID_VALUE = 32'h534B_5231;
-  localparam logic [7:0] VERSION = 8'h11;  // major 1 in bits 7:4, minor 1 in bits 3:0
+  localparam logic [7:0] VERSION = 8'h12;  // major 1 in bits 7:4, minor 2 in bits 3:0
 
   // CTRL, STATUS, INTERRUPT AND ERROR FIELDS
   localparam int unsigned CTRL_START = 0;

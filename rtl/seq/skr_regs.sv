@@ -57,7 +57,8 @@ module skr_regs
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
   localparam int unsigned SCALE_W = $clog2(NUM_SCALES);
   localparam int unsigned TAP_W = $clog2(TAPS_HALF);
-  localparam int unsigned COUNTER_SEL_W = 6;
+  localparam int unsigned COUNTER_SEL_W = 6;  // top bit picks the frame-end copy
+  localparam int unsigned LAST_SEL = 32'(REG_LAST_CNT_OFFSET >> WORD_LSB);
 
   // Bits 31:1 of FORMAT are kept so that the start check can refuse them.
   localparam int unsigned FORMAT_HIGH_W = 31;
@@ -134,7 +135,7 @@ module skr_regs
 
   assign counter_sel = addr[7:2];
   assign in_counter = (addr[APB_ADDR_W-1:8] == REG_CNT_CANDIDATES[APB_ADDR_W-1:8]) &&
-      (32'(counter_sel) < NUM_COUNTERS);
+      (32'(counter_sel[COUNTER_SEL_W-2:0]) < NUM_COUNTERS);
 
   assign coef_bank = addr[9];
   assign coef_scale = addr[8:6];
@@ -443,8 +444,12 @@ module skr_regs
   // COUNTERS
   // Every increment is registered first. The sequencer raises DONE a clock
   // after the frame's last event, so every counter is final when INT_STATUS.DONE
-  // reads 1.
+  // reads 1. The frame-end copies are loaded from the counters' next values at
+  // the edge that sets INT_STATUS.DONE, because the frame's last increments are
+  // still in count_inc_r in the clock of i_done. A held frame's begin comes a
+  // clock later and clears only the counters.
   logic [NUM_COUNTERS-1:0][31:0] count;
+  logic [NUM_COUNTERS-1:0][31:0] count_last;
   logic [NUM_COUNTERS-1:0][31:0] count_inc_r;
 
   always_ff @(posedge i_clk) begin
@@ -458,9 +463,11 @@ module skr_regs
   ) u_counters (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_clear(i_begin),
-      .i_inc  (count_inc_r),
-      .o_count(count)
+      .i_clear  (i_begin),
+      .i_capture(i_done),
+      .i_inc    (count_inc_r),
+      .o_count  (count),
+      .o_last   (count_last)
   );
 
   // READ DATA
@@ -518,6 +525,7 @@ module skr_regs
         end else if (in_counter) begin
           for (int index = 0; index < NUM_COUNTERS; index++) begin
             if (32'(counter_sel) == index) rdata = count[index];
+            if (32'(counter_sel) == LAST_SEL + index) rdata = count_last[index];
           end
         end else if (in_coef) begin
           rdata = coef_rdata;
@@ -547,6 +555,18 @@ module skr_regs
   a_staged_write_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) staged_write |-> !access)
   else $error("skr_regs: access phase in the clock a staged write lands");
+
+  a_last_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |=> count_last == count)
+  else $error("skr_regs: frame-end copies differ from the counters when DONE is set");
+
+  a_counts_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |=> count_inc_r == '0)
+  else $error("skr_regs: a counter moved in the clock DONE is set");
+
+  a_last_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_done |=> $stable(count_last))
+  else $error("skr_regs: frame-end copies changed without a frame end");
 
   a_no_start_with_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_start && o_abort))
