@@ -721,6 +721,22 @@ final at the same edge. The settle count of a pass starts again in every
 state, and the clock of ``o_merge_start`` never counts as quiet, because the
 merge reads busy only from the clock after its start.
 
+The frame-end copies of the counters sit in ``skr_counters`` next to the
+counters. They load on ``o_done`` from the counters' next values, the
+counts plus the registered increments, because the last increments of the
+frame are still in flight in that clock. The copies therefore read final
+values from the edge that sets ``INT_STATUS.DONE``. A held start decided in
+the first idle clock sends its begin pulse one clock later, which clears
+the counters but never reaches the copies. Nothing else loads them, so a
+refused start or an abort while idle leaves them as they are.
+
+- The copies are read through the counters' own select. Address bit 7 is
+  the top bit of the six-bit counter select, so the copies add 21 inputs to
+  the same multiplexer instead of a second one in series.
+- ``a_last_final`` checks that the copies equal the counters in the clock
+  after ``o_done``, ``a_counts_final`` that no counter moves in that clock,
+  and ``a_last_kept`` that the copies change only after ``o_done``.
+
 The overlap checks (codes 14 to 16) compare byte ranges whose ends need
 products such as (H_o - 1) times a pitch and 41-bit sums, which do not fit
 the clock in front of the check. ``skr_cfg_ranges`` inside the register file
