@@ -56,4 +56,16 @@ foreach corner {WC BC} {
   puts $figures_file "setup_slack_ps_$corner [format %.1f [worst_slack -max -corner $corner]]"
   puts $figures_file "hold_slack_ps_$corner [format %.1f [worst_slack -min -corner $corner]]"
 }
+
+# RESET AT EACH CORNER
+# A corner with no timed reset path leaves no line, which the table fails.
+set reset_port [get_ports i_rst_n]
+foreach corner {WC BC} {
+  foreach {bound check} {max setup min hold} {
+    set paths [find_timing_paths -from $reset_port -path_delay $bound -corner $corner]
+    if {[llength $paths] == 0} { continue }
+    set slack [get_property [lindex $paths 0] slack]
+    puts $figures_file "reset_${check}_slack_ps_$corner [format %.1f $slack]"
+  }
+}
 close $figures_file

@@ -3,14 +3,17 @@ import json
 import pathlib
 import sys
 
+RESET_FIGURES = ["reset_setup_slack_ps_WC", "reset_hold_slack_ps_WC", "reset_setup_slack_ps_BC",
+                 "reset_hold_slack_ps_BC"]
 FIGURES = ["cells", "macros", "hold_buffers", "unrouted_nets", "setup_slack_ps_WC",
-           "hold_slack_ps_WC", "setup_slack_ps_BC", "hold_slack_ps_BC"]
+           "hold_slack_ps_WC", "setup_slack_ps_BC", "hold_slack_ps_BC"] + RESET_FIGURES
 LATENCY_FIGURES = ["insertion_max_ps", "insertion_min_ps"]
 COLUMNS = ["cells", "macros", "area_um2", "setup_slack_ps_WC", "hold_slack_ps_WC",
            "setup_slack_ps_BC", "hold_slack_ps_BC", "drc", "unrouted_nets", "hold_inserted",
-           "hold_buffers", "insertion_max_ps", "insertion_min_ps", "seconds"]
+           "hold_buffers", "insertion_max_ps", "insertion_min_ps"] + RESET_FIGURES + ["seconds"]
 HEADINGS = ["cells", "macros", "area_um2", "setup_WC", "hold_WC", "setup_BC", "hold_BC",
-            "drc", "unrouted", "hold_ins", "hold_left", "clk_max", "clk_min", "seconds"]
+            "drc", "unrouted", "hold_ins", "hold_left", "clk_max", "clk_min",
+            "rst_su_WC", "rst_ho_WC", "rst_su_BC", "rst_ho_BC", "seconds"]
 # Stages whose timing repair pads hold, each with the prefix of its metrics.
 # A stage records the count only where its repair inserted hold buffers.
 HOLD_STAGES = {"2_1_floorplan": "floorplan", "4_1_cts": "cts", "5_1_grt": "globalroute"}
@@ -80,7 +83,7 @@ def route_note(folder):
 def main():
     status = 0
     print("slacks and clock insertion (largest, least) in ps, hold buffers inserted by the flow and")
-    print("left in the routed design, run time in seconds")
+    print("left in the routed design, worst setup and hold slack from the reset, run time in seconds")
     print(f"{'top':18}" + "".join(f"{name:>10}" for name in HEADINGS))
     for argument in sys.argv[1:]:
         folder = pathlib.Path(argument)

@@ -83,8 +83,20 @@ if {[llength $unit_outputs] > 0} {
   set_output_delay -clock unit_clk -min $unit_out_min [get_ports $unit_outputs]
 }
 
+# RESET
+# The reset leaves the fabric within its fifth of the period, and the top's
+# buffer tree from the matcher pin to its units may take another 15% of the
+# period. The tree only adds delay, so the min delay is the fabric's.
+set reset_port [get_ports i_rst_n]
+set reset_in_max [expr {$fabric_max + 0.15 * $clk_period}]
+set_input_delay -clock clk -max $reset_in_max $reset_port
+set_input_delay -clock clk -min $fabric_in_min $reset_port
+
+# The reset net is unbuffered until placement, so its paths are cut here
+# and timed by the layout from clock tree synthesis on.
+set_false_path -from $reset_port
+
 # PORT LOADS
-# The reset input is left untimed until its net is buffered at placement.
 set data_inputs [concat $matcher_inputs $unit_inputs]
 if {[llength $data_inputs] > 0} {
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports $data_inputs]

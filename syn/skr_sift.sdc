@@ -22,11 +22,37 @@ set engine_patterns {
   i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*
   o_prdata* o_pready o_pslverr o_irq
 }
+
+# The record merge's R channel inputs are wired straight from the engine's
+# AXI pins at the top, so they get the engine budget too.
+lappend engine_patterns i_r_id* i_r_data* i_r_resp* i_r_last
+
+# GATED INPUTS
+# The top gates ARREADY and RVALID into the fetcher and the merge with the
+# sequencer's registered merge phase. Each is timed for setup as a unit input
+# and for hold as an engine input, which is the tighter bound of its two
+# sources. The fetcher's ports carry the names of the engine's own pins, so
+# they are picked by the design. One timer gives current_design as a name,
+# the other as an object.
+set design [current_design]
+if {[string match {_*_p_*} $design]} { set design [get_name $design] }
+set gated_patterns {i_ar_ready i_r_valid}
+if {$design eq "skr_fetch"} {
+  lappend gated_patterns i_axi_arready i_axi_rvalid
+}
+set gated_inputs {}
+foreach pattern $gated_patterns {
+  foreach port [get_ports -quiet $pattern] {
+    lappend gated_inputs [get_property $port name]
+  }
+}
+
 set engine_inputs {}
 set engine_outputs {}
 foreach pattern $engine_patterns {
   foreach port [get_ports -quiet $pattern] {
     set name [get_property $port name]
+    if {$name in $gated_inputs} { continue }
     if {[get_property $port direction] eq "input"} {
       lappend engine_inputs $name
     } else {
@@ -78,7 +104,7 @@ set unit_out_min [expr {$skew_limit - $fastest_clk_to_q}]
 set unit_inputs {}
 foreach port [get_ports -quiet -filter "direction == input" *] {
   set name [get_property $port name]
-  if {$name in [concat {i_clk i_rst_n} $engine_inputs]} { continue }
+  if {$name in [concat {i_clk i_rst_n} $engine_inputs $gated_inputs]} { continue }
   lappend unit_inputs $name
 }
 set unit_outputs {}
@@ -97,15 +123,35 @@ if {[llength $unit_outputs] > 0} {
   set_output_delay -clock unit_clk -min $unit_out_min [get_ports $unit_outputs]
 }
 
+# The min delay needs -add_delay, as one of another clock would replace the max.
+if {[llength $gated_inputs] > 0} {
+  set_input_delay -clock unit_clk -max $unit_in_max [get_ports $gated_inputs]
+  set_input_delay -clock clk -min $engine_in_min -add_delay [get_ports $gated_inputs]
+}
+
+# RESET
+# The reset leaves the fabric within the engine budget, and the top's buffer
+# tree from the engine pin to the fifteen units may take another 15% of the
+# period. The tree only adds delay, so the min delay is the engine's.
+set reset_port [get_ports i_rst_n]
+set reset_in_max [expr {$engine_in_max + 0.15 * $clk_period}]
+set_input_delay -clock clk -max $reset_in_max $reset_port
+set_input_delay -clock clk -min $engine_in_min $reset_port
+
+# The reset net is unbuffered until placement, so its paths are cut here
+# and syn/time_reset.tcl restores them at clock tree synthesis.
+set_false_path -from $reset_port
+
 # PORT LOADS
-# The reset input is left untimed here because its net is unbuffered until
-# placement, and syn/time_reset.tcl times it from clock tree synthesis on.
-set data_inputs [concat $engine_inputs $unit_inputs]
+set data_inputs [concat $engine_inputs $gated_inputs $unit_inputs]
 if {[llength $data_inputs] > 0} {
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports $data_inputs]
 }
 set_load 3.0 [all_outputs]
 
 # STATIC SETTINGS
-set_false_path -from [get_ports -quiet {i_stage_base[*]}] ;# captured at frame start, held through the frame
-set_false_path -from [get_ports -quiet {i_stage_size[*]}] ;# captured at frame start, held through the frame
+# The staging area is captured at frame start and held through the frame.
+set stage_inputs [get_ports -quiet {i_stage_base[*] i_stage_size[*]}]
+if {[llength $stage_inputs] > 0} {
+  set_false_path -from $stage_inputs
+}

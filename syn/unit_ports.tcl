@@ -10,16 +10,25 @@ proc skr_port_delays {clock_name referenced} {
   set lines [split [read $sdc_file] "\n"]
   close $sdc_file
 
-  set pattern {^set_(input|output)_delay (\S+) -clock \[get_clocks \{(\S+)\}\] -(min|max) -add_delay( -reference_pin \[get_pins \{.+\}\])? \[get_ports \{(.+)\}\]$}
+  # A delay that holds for both bounds, or for one edge only, is written
+  # without -min and -max, or with -rise or -fall. Edges of one bound must agree.
+  set pattern {^set_(input|output)_delay (\S+) -clock \[get_clocks \{(\S+)\}\]( -rise| -fall)?( -min| -max)? -add_delay( -reference_pin \[get_pins \{.+\}\])? \[get_ports \{(.+)\}\]$}
   set delays [dict create]
   foreach line $lines {
     if {![string match {set_*put_delay *} $line]} { continue }
-    if {![regexp $pattern $line -> direction delay clock bound reference ports]} {
+    if {![regexp $pattern $line -> direction delay clock edge bound reference ports]} {
       error "unit_ports.tcl: cannot read the port delay '$line'"
     }
     if {$clock ne $clock_name || ($reference ne "") != $referenced} { continue }
+    set bounds [expr {$bound eq "" ? {min max} : [string range $bound 2 end]}]
     foreach port $ports {
-      dict set delays $direction $port $bound $delay
+      foreach bound $bounds {
+        if {[dict exists $delays $direction $port $bound]
+            && [dict get $delays $direction $port $bound] != $delay} {
+          error "unit_ports.tcl: the edges of $port differ in their $bound delay"
+        }
+        dict set delays $direction $port $bound $delay
+      }
     }
   }
   return $delays
@@ -169,9 +178,10 @@ proc skr_capture_pin {port_name} {
 #
 # inputs and outputs map each port to its delays as they were before any
 # latency, input_clock names the clock of those input delays, and report
-# names the file that keeps the insertion measured. Every input delay of
-# input_clock is taken off first, because one with another reference pin
-# would stay in force beside the new one.
+# names the file that keeps the insertion measured. Each bound given is taken
+# off for input_clock first, because one with another reference pin would
+# stay in force beside the new one. A bound that is not given is left alone,
+# as the gated inputs keep an engine min delay against clk.
 proc skr_time_unit_ports {inputs input_clock outputs report} {
   lassign [skr_insertion] latest_pin latest earliest_pin earliest
   set spread [expr {$latest - $earliest}]
@@ -180,16 +190,22 @@ proc skr_time_unit_ports {inputs input_clock outputs report} {
   set skr_capture_clocks [skr_capture_clocks]
   set skr_net_captures [dict create]
   set captured 0
+  set held 0
   dict for {port bounds} $inputs {
     set port_object [get_ports $port]
+    if {[dict exists $bounds max]} {
+      unset_input_delay -clock $input_clock -max $port_object
+      set_input_delay -clock clk -max [dict get $bounds max] -reference_pin $latest_pin -add_delay $port_object
+    }
+    if {![dict exists $bounds min]} { continue }
+    incr held
     lassign [skr_capture_pin $port] capture_arrival capture_pin
     if {$capture_pin eq "" || $capture_arrival <= $earliest} {
       set capture_pin $earliest_pin
     } else {
       incr captured
     }
-    unset_input_delay -clock $input_clock $port_object
-    set_input_delay -clock clk -max [dict get $bounds max] -reference_pin $latest_pin $port_object
+    unset_input_delay -clock $input_clock -min $port_object
     set_input_delay -clock clk -min [dict get $bounds min] -reference_pin $capture_pin -add_delay $port_object
   }
 
@@ -207,7 +223,7 @@ proc skr_time_unit_ports {inputs input_clock outputs report} {
   puts $report_file "insertion_min_ps $earliest"
   close $report_file
   puts "unit ports: insertion [format %.1f $earliest] to [format %.1f $latest] ps,\
-    setup from [get_full_name $latest_pin], hold of $captured of [dict size $inputs] inputs\
+    setup from [get_full_name $latest_pin], hold of $captured of $held inputs\
     from a later capture pin, of the others from [get_full_name $earliest_pin]"
 }
 
