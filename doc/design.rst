@@ -1037,8 +1037,23 @@ inside the receiving unit.
 
 The ports of the engine (``i_axi_*``, ``o_axi_*``, the APB4 ports and
 ``o_irq``) face a registered bus fabric instead, which keeps 20% of the
-period on its side. They are timed against ``clk`` itself, and the reset
-input gets the same budget once its tree is buffered.
+period on its side. They are timed against ``clk`` itself. The record
+merge's R channel inputs (``i_r_id``, ``i_r_data``, ``i_r_resp`` and
+``i_r_last``) are wired straight from the engine's pins at the top, so they
+are timed as engine inputs too.
+
+The top gates ARREADY and RVALID into the fetcher (``i_axi_arready``,
+``i_axi_rvalid``) and into the merge (``i_ar_ready``, ``i_r_valid``) with the
+sequencer's registered merge phase. Each of these inputs is timed for setup
+as a unit input and for hold as an engine input, which is the tighter bound
+of its two sources.
+
+The reset ``i_rst_n`` leaves the fabric within the engine budget, and the
+top's buffer tree from the engine pin to the fifteen units may take another
+15% of the period. Its net is unbuffered until placement, so synthesis and
+the layout stages before clock tree synthesis leave it untimed. Every unit
+layout times it from clock tree synthesis on, and the table of layout
+figures gives its worst setup and hold slack at both corners.
 
 .. list-table::
    :header-rows: 1
@@ -1063,6 +1078,14 @@ input gets the same budget once its tree is buffered.
      - ``clk``
      - 347.8 (20%)
      - 0
+   * - gated inputs
+     - ``unit_clk`` (max), ``clk`` (min)
+     - 608.65 (35%)
+     - 20
+   * - reset
+     - ``clk``
+     - 608.65 (35%)
+     - 20
 
 Both clocks have 40 ps of uncertainty. ``unit_clk`` is a virtual clock that
 stands for the neighbouring unit on the same clock tree. Until clock tree
@@ -1079,7 +1102,8 @@ in the fetcher), which would pad every input for hold by the difference.
 - Each unit input is timed from the clock pin of the latest flop for setup.
   For hold it is timed from the earliest clock pin that captures it, but
   never from one earlier than the earliest flop. Both are given as
-  reference pins, so every corner uses its own arrival at the pin.
+  reference pins, so every corner uses its own arrival at the pin. A gated
+  input keeps its engine min delay against ``clk``.
 - ``unit_clk`` gets the largest insertion as its source latency, which
   captures the outputs' setup checks there.
 - Every unit output's min delay is raised by the spread between the largest
