@@ -170,9 +170,8 @@ frame affects only the next one. Live registers act at once.
      - live
      - 0
      - bit 0 ``BUSY``, bit 1 ``HELD``, bit 2 ``DRAIN_WAIT``, bit 3
-       ``MERGE`` (the running pass is in its merge phase), bits 5:4
-       ``OCTAVE`` of the running pass, bits 23:16 ``CFG_CODE`` of the last
-       refused start
+       ``MERGE``, bits 5:4 ``OCTAVE``, bits 23:16 ``CFG_CODE`` of the last
+       refused start (see the STATUS table)
    * - 0x010
      - ``INT_ENABLE``
      - RW
@@ -240,7 +239,8 @@ frame affects only the next one. Live registers act at once.
      - RW
      - staged
      - 0
-     - bit 0: 0 for 8-bit, 1 for 10-bit input
+     - bit 0: 0 for 8-bit, 1 for 10-bit input. Bits 31:1 are stored and
+       read back, and a nonzero value refuses the start (code 3).
    * - 0x054
      - ``OCTAVES``
      - RW
@@ -351,6 +351,30 @@ stops the running frame and cancels a pending start. A write with both bits
 set acts as an abort alone. ``RING_RD`` and ``RING_WATERMARK`` are 16 bits
 wide and the upper bits of the register read 0.
 
+The fields of ``STATUS`` are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``BUSY``
+     - 1 while a frame runs
+   * - ``HELD``
+     - 1 while the pending start is one that was written while a frame ran.
+       It stays set until that start is decided (it begins or is refused) or
+       is cancelled.
+   * - ``DRAIN_WAIT``
+     - 1 while a pending start waits for the ring (see "Frame sequencing")
+       and the engine is idle
+   * - ``MERGE``
+     - 1 while the running pass is in its merge phase
+   * - ``OCTAVE``
+     - the octave of the running pass, and while ``BUSY`` is 0 that of the
+       last pass (0 after reset)
+   * - ``CFG_CODE``
+     - the code of the last refused start (0 after reset)
+
 Counters
 ~~~~~~~~
 
@@ -418,10 +442,13 @@ while no frame runs change neither the counters nor the copies.
      - records made visible (every write response OKAY)
    * - 0x138
      - ``CNT_CYCLES``
-     - clocks from the frame's begin to its end
+     - clocks in which ``BUSY`` reads 1. A read during a frame leaves out
+       the clock of the read and the one before it.
    * - 0x13C
      - ``CNT_FRONT_PAIRS``
-     - pixel pairs taken by the filter bank, halos included
+     - pixel pairs taken by the filter bank, (w + 112)(H_o + 30) / 2 for
+       each stripe of width w in octave o of height H_o, its two 56-pixel
+       halos and 30 preroll rows included
    * - 0x140
      - ``CNT_FRONT_CYCLES``
      - clocks from the first to the last pair of each pass, added over
@@ -471,9 +498,41 @@ Interrupt
   begins at that moment does so in the clock in which ``DONE`` is set.
 - ``ERROR``: set in the clock any of ``ERR_INFO.CFG``, ``AXI_READ``,
   ``AXI_WRITE``, ``START_OVERRUN``, ``RD_INDEX`` or ``STAGE_FULL`` is set.
-- ``WATERMARK``: set in the clock after every clock in which the ring
-  fill, (``RING_WR`` - ``RING_RD``) mod ``RING_SIZE``, exceeds
-  ``RING_WATERMARK``.
+- ``WATERMARK``: set when the ring fill, (``RING_WR`` - ``RING_RD``) mod
+  ``RING_SIZE``, exceeds ``RING_WATERMARK``. In each clock the fill of the
+  clock before is compared with the watermark of the clock, and the bit
+  reads 1 from the next clock. It therefore first reads 1 two clocks after
+  the indices first read a fill above the watermark, and one clock after a
+  lowered ``RING_WATERMARK`` first reads below the fill.
+
+With the clock of the cause as clock 0, these bits first read 1 in the
+clock given:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause (clock 0)
+     - bits
+     - first read 1
+   * - ``RING_RD`` write that is ignored (access phase)
+     - ``RD_INDEX``, ``ERROR``
+     - 1
+   * - decision of a refused start
+     - ``CFG``, ``CFG_CODE``, ``ERROR``
+     - 2
+   * - ``START`` written while a start is pending (access phase)
+     - ``START_OVERRUN``, ``ERROR``
+     - 3
+   * - abort (access phase)
+     - ``ABORTED`` while a frame runs, ``HELD_CANCELLED`` when a start is
+       pending
+     - 3
+   * - error response on R (handshake)
+     - ``AXI_READ``, ``ERROR``
+     - 3
+   * - error response on B (handshake)
+     - ``AXI_WRITE``, ``ERROR``
+     - 4
 
 Frame sequencing
 ----------------
@@ -490,8 +549,10 @@ the staged registers are copied to the working copy and checked. A failed
 check refuses the start: ``ERR_INFO.CFG`` and ``INT_STATUS.ERROR`` are set,
 ``STATUS.CFG_CODE`` names the first failed check in the order of the table,
 no AXI request is issued, no counter, working register, ring or index
-changes and ``DONE`` is not raised. A passed check clears the counters,
-sets ``BUSY`` and runs the passes.
+changes and ``DONE`` is not raised. A passed check sets ``BUSY`` and runs
+the passes. The counters, and for a new ring both indices, are cleared at
+the end of the frame's first clock (the first in which ``BUSY`` reads 1), so
+they still read their old values in that clock.
 
 .. list-table::
    :header-rows: 1
@@ -559,9 +620,12 @@ The ring of a frame is its base and size. The current ring is that of the
 last frame that began (after reset, base 0 and size 0). A pending start
 whose staged ring differs from the current ring waits, with ``DRAIN_WAIT``
 set, until ``RING_RD`` equals ``RING_WR``, so the host keeps the previous
-frame's write index until it has taken every record. The frame then begins
-with both indices cleared to 0, and the index check (code 10) is skipped.
-A pending start with the current ring begins with the indices as they are.
+frame's write index until it has taken every record. The ring rule allows
+the start from the clock after the first clock in which ``RING_RD`` equals
+``RING_WR``, so a start held by it alone is decided in that clock. The
+frame then clears both indices to 0 as above, and the index check (code 10)
+is skipped. A pending start with the current ring begins with the indices
+as they are.
 
 A frame runs one pass per octave, octave 0 first. Each pass has two
 phases.
@@ -577,8 +641,8 @@ phases.
   ``STATUS.MERGE`` is set while it runs. It ends once every staged record
   of the pass has been picked and every write has received its response,
   and ``CNT_MERGE_CYCLES`` counts its clocks. A pass whose records exceeded
-  the staging capacity has an empty merge phase. The order of a ring
-  write's address and the staging read of the same record is free.
+  the staging capacity has an empty merge phase. The ring write address of
+  a record always follows the last R beat of its staging read.
 
 Pass o + 1 begins only after the merge of pass o has ended and every write
 of pass o has received its response. The frame ends when the last pass has
@@ -588,19 +652,41 @@ Abort and AXI errors
 --------------------
 
 An abort, or an SLVERR or DECERR response on R or B, starts the stop path.
-The stop reaches the units two clocks after the abort's access phase or the
-error response, and a burst can still be issued before that. From then on
-the engine issues no new burst, except the remaining bursts of a record
-whose first burst was already issued (the bursts of one record are atomic,
-in the staging buffer as in the ring). The merge picks no record after the
-stop.
+With the clock of the abort's access phase, or of the R or B handshake of
+the error response, as clock 0, the stop reaches the units in clock 2 after
+an abort or a read error and in clock 3 after a write error. Bursts that
+the units issued before then still pass the registers on their way to the
+ports, so a new burst can still appear there. Its ``ARVALID`` or ``AWVALID``
+is first high no later than the clock in the table below, that clock
+included:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - last clock of a new ``ARVALID``
+     - last clock of a new ``AWVALID``
+   * - abort, error response on R
+     - 2
+     - 4
+   * - error response on B
+     - 3
+     - 5
+
+A write burst that waits in the write arbiter behind an earlier burst, for
+``AWREADY`` or for room among the bursts awaiting a response, raises
+``AWVALID`` later still. No other new burst follows, except the remaining
+bursts of a record whose first burst was already issued (the bursts of one
+record are atomic, in the staging buffer as in the ring). The merge picks no
+record after the stop.
 It sends every W beat of every issued write burst, accepts every R beat and
 B response still owed, and then ends the frame and raises ``DONE``. The stop
 also cancels a pending start and sets ``ERR_INFO.HELD_CANCELLED`` when there
 was one, so the engine is idle, with nothing pending, when ``DONE`` is
 raised. An abort sets ``ERR_INFO.ABORTED``, an error response on R sets
 ``AXI_READ`` and one on B sets ``AXI_WRITE``. An abort while no frame runs
-cancels a pending start, if any, and raises no interrupt. The counters of a
+cancels a pending start, if any, and sets ``HELD_CANCELLED`` when it does.
+It never sets ``ABORTED`` and raises no interrupt. The counters of a
 stopped frame hold what was counted up to the stop, and the end of the
 stop path adds every record and keypoint that will not reach the ring, each
 exactly once:
@@ -699,8 +785,9 @@ fields are little-endian.
 A keypoint at octave position (x_o, y_o) has frame position x = x_o 2^o and
 y = y_o 2^o, because octave pixel i lies on frame pixel i 2^o. The
 scale in frame pixels is 1.6 2^(s/3) 2^o. ``MINIMUM`` marks a keypoint
-whose extremum is a minimum. ``RELOCATED`` marks one whose fit moved once.
-``NO_DESC`` is set in every record of the build without the descriptor.
+whose detected DoG sample is negative. ``RELOCATED`` marks one whose fit
+moved once. ``NO_DESC`` is set in every record of the build without the
+descriptor.
 
 Ring
 ~~~~
@@ -716,16 +803,17 @@ write index ``RING_WR``. The host owns ``RING_RD``.
   index then advances, so the ring holds at most ``RING_SIZE`` - 1 records.
   Otherwise the record is dropped, counted in ``CNT_DROP_RING_FULL`` and
   never read from staging. The engine never waits for the host.
-- ``RING_WR`` advances by one, modulo the size, in the clock after the one
-  in which the last write response of the next record is taken on B, when
-  every response of that record was OKAY.
+- ``RING_WR`` advances by one, modulo the size, when every write response
+  of the next record was OKAY. It reads the advanced value from the second
+  clock after the B handshake of the record's last response.
 - A host write of ``RING_RD`` must name a record that the host holds: going
   forward from ``RING_RD``, the new value must not pass ``RING_WR``. Both
   are taken as they stand before the clock of the write, so a record made
   visible in that same clock is not yet held. A write outside that range,
   or at or above the working ring size, is ignored and sets
   ``ERR_INFO.RD_INDEX``. Before the first frame after reset the working ring
-  size is 0, so every nonzero write is ignored.
+  size is 0, so every write, 0 included, is ignored and sets
+  ``ERR_INFO.RD_INDEX``.
 - The ring fill is (``RING_WR`` - ``RING_RD``) mod ``RING_SIZE``. The host
   takes records from ``RING_RD`` up to ``RING_WR`` and then writes the new
   read index.
@@ -736,11 +824,17 @@ every staging write in the staging range and every base write in the base
 buffer of its pass.
 
 The merge can deliver a pass's records far faster than a host drains them
-(about one record every 11 clocks), so a ring that is smaller than the
-records of a pass fills during the merge unless the host keeps up, and the
-rest of the pass is counted in ``CNT_DROP_RING_FULL``. We recommend a ring
-that holds the largest pass, which the budget bounds at N records a tile
-times the number of orientation peaks (at most 4) of each keypoint.
+(about one record every 11 clocks). A record holds its slot from the clock
+after its pick until it is made visible, and in between it waits in the
+staging-read queue, the copy buffer, the beat queue and the writes awaiting
+a response. With slow writes up to 33 records (37 in the build without the
+descriptor) can hold slots without being visible to the host. A ring with
+fewer free slots than that can drop records however fast the host is, and
+a ring smaller than a pass also drops records whenever the host falls
+behind. Dropped records are counted in ``CNT_DROP_RING_FULL``. We recommend
+a ring that holds the largest pass, which the budget bounds at N records a
+tile times the orientation peaks of each keypoint. A keypoint can have more
+than four peaks (regular polygons, blob clusters), and at most 18.
 
 Staging buffer
 ~~~~~~~~~~~~~~
@@ -830,11 +924,22 @@ Requests that meet
    * - register write in the clock a frame begins or the clock before
      - a staged register keeps its new value for the next frame and the
        beginning frame captures the old one
-   * - W1C of an ``INT_STATUS`` or ``ERR_INFO`` bit in the clock its source
-       sets it
-     - the bit stays set
+   * - W1C of an ``INT_STATUS`` or ``ERR_INFO`` bit whose access phase is in
+       the clock before the bit first reads 1
+     - the bit stays set. A W1C in a later clock clears it.
    * - host write of ``RING_RD`` in the clock a frame begins with a new ring
-     - the clear wins and ``RING_RD`` is 0
+     - the clear wins and ``RING_RD`` is 0. The write is still checked
+       against the indices and the ring size before the clear, and sets
+       ``ERR_INFO.RD_INDEX`` when it lies outside them.
+   * - abort whose access phase is in the last clock in which ``BUSY`` reads
+       1
+     - acts as an abort while no frame runs: the frame ends normally without
+       ``ABORTED``, and a held start is cancelled with ``HELD_CANCELLED``
+   * - abort whose access phase is in the clock a pending start is decided
+     - the frame begins and stops at once, with ``DONE`` and ``ABORTED``
+   * - abort whose access phase is in the clock before a pending start is
+       decided
+     - the start is cancelled with ``HELD_CANCELLED`` and no ``DONE``
    * - abort during a burst
      - the burst completes, and the frame ends after every response
    * - AXI error during a pass

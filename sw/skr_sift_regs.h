@@ -52,7 +52,7 @@
 #define SKR_CNT_ORIENTED        0x12Cu
 #define SKR_CNT_RECORD_JOBS     0x130u
 #define SKR_CNT_RECORDS         0x134u
-#define SKR_CNT_CYCLES          0x138u
+#define SKR_CNT_CYCLES          0x138u  /* clocks with BUSY set */
 #define SKR_CNT_FRONT_PAIRS     0x13Cu
 #define SKR_CNT_FRONT_CYCLES    0x140u
 #define SKR_CNT_KP_CYCLES       0x144u
@@ -94,10 +94,10 @@
 
 /* STATUS */
 #define SKR_STATUS_BUSY           (1u << 0)
-#define SKR_STATUS_HELD           (1u << 1)
-#define SKR_STATUS_DRAIN_WAIT     (1u << 2)
+#define SKR_STATUS_HELD           (1u << 1)  /* the pending start was written during a frame */
+#define SKR_STATUS_DRAIN_WAIT     (1u << 2)  /* idle, the pending start waits for the ring */
 #define SKR_STATUS_MERGE          (1u << 3)
-#define SKR_STATUS_OCTAVE_SHIFT   4u
+#define SKR_STATUS_OCTAVE_SHIFT   4u  /* running pass, or the last pass while idle */
 #define SKR_STATUS_OCTAVE_MASK    (0x3u << SKR_STATUS_OCTAVE_SHIFT)
 #define SKR_STATUS_CFG_CODE_SHIFT 16u
 #define SKR_STATUS_CFG_CODE_MASK  (0xFFu << SKR_STATUS_CFG_CODE_SHIFT)
@@ -150,6 +150,7 @@
 #define SKR_FRAME_SIZE_VALUE(w, h) ((((uint32_t)(h) & 0xFFFu) << 16) | ((uint32_t)(w) & 0xFFFu))
 #define SKR_FORMAT_8BIT         0u
 #define SKR_FORMAT_10BIT        1u
+#define SKR_FORMAT_RESERVED     0xFFFFFFFEu  /* stored, nonzero refuses the start */
 #define SKR_OCTAVES_MASK        0x7u
 #define SKR_STRIPE_W_MASK       0x3FFu
 #define SKR_CONTRAST_MASK       0xFFFFu
@@ -175,7 +176,7 @@
 #define SKR_REC_OCTAVE_MASK     0x03u
 #define SKR_REC_LEVEL_SHIFT     2u
 #define SKR_REC_LEVEL_MASK      (0x3u << SKR_REC_LEVEL_SHIFT)
-#define SKR_FLAG_MINIMUM        (1u << 1)
+#define SKR_FLAG_MINIMUM        (1u << 1)  /* detected DoG sample negative */
 #define SKR_FLAG_RELOCATED      (1u << 2)
 #define SKR_FLAG_NO_DESC        (1u << 3)
 
