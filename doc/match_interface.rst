@@ -311,7 +311,9 @@ were.
      - passes all of whose results are counted in ``CNT_RESULTS``
    * - 0x10C
      - ``CNT_BUSY_CLOCKS``
-     - clocks in which ``STATUS.BUSY`` is set
+     - clocks in which ``STATUS.BUSY`` reads 1 after the start is accepted,
+       6 fewer than all the clocks in which it reads 1, because the check
+       before the acceptance is not counted
    * - 0x110
      - ``CNT_RUN_CLOCKS``
      - clocks in which a pass is in its run phase (see "Passes")
@@ -399,10 +401,10 @@ Writing 1 to ``CTRL.START`` while ``STATUS.BUSY`` is 0 captures the staged
 job registers and starts a job. ``STATUS.BUSY`` reads 1 from the next clock.
 The start is first checked, and a start that fails a check is refused
 before any AXI request. A refused start clears ``BUSY`` within
-``CHECK_CLOCKS_MAX`` (8) clocks of the ``START`` access, stores the lowest
-failing code in ``STATUS.CFG_CODE`` and sets ``ERR_INFO.CFG`` and
-``INT_STATUS.ERROR``. It raises no ``DONE`` and leaves the counters and
-``OUTCOME`` as they were. An accepted start clears ``DONE`` and every
+``CHECK_CLOCKS_MAX`` (8) clocks of the ``START`` access. From the first
+clock in which ``BUSY`` reads 0, ``STATUS.CFG_CODE`` holds the lowest
+failing code and ``ERR_INFO.CFG`` and ``INT_STATUS.ERROR`` read 1. It
+raises no ``DONE`` and leaves the counters and ``OUTCOME`` as they were. An accepted start clears ``DONE`` and every
 counter. A start while ``BUSY`` is 1 is ignored and sets
 ``ERR_INFO.START_BUSY``.
 
@@ -544,8 +546,8 @@ without a reset by a stop.
 
 In the first clock after reset is released ``o_pready`` is high. An APB
 access phase in that clock completes and sees the reset values, and a
-``START`` written then is accepted. The matcher issues no AXI request until
-a start is accepted.
+``START`` written then is taken and checked like any other. The matcher
+issues no AXI request until a start is accepted.
 
 AXI4 use
 --------

@@ -27,7 +27,7 @@
 #define SKR_MATCH_CNT_RESULTS     0x100u
 #define SKR_MATCH_CNT_PASSED      0x104u
 #define SKR_MATCH_CNT_PASSES      0x108u
-#define SKR_MATCH_CNT_BUSY_CLOCKS 0x10Cu
+#define SKR_MATCH_CNT_BUSY_CLOCKS 0x10Cu  /* clocks with BUSY set after the check */
 #define SKR_MATCH_CNT_RUN_CLOCKS  0x110u
 #define SKR_MATCH_CNT_ARRAY_BEATS 0x114u
 #define SKR_MATCH_NUM_COUNTERS    6u
