@@ -284,9 +284,8 @@ module skr_match_tb_axi_check
   `include "skr_tb_axi_rules.svh"
 
   // MATCHER RULES
-  // No WVALID before the AWVALID of its burst. A W burst may end before
-  // its AW handshake, so a waiting AWVALID counts as one burst, not as
-  // leave for any W beat.
+  // No WVALID before the AWVALID of its burst. A burst's W may end before
+  // its AW handshake, so a waiting AWVALID covers one burst only.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wvalid |-> aw_count + int'(i_awvalid) > w_bursts)
   else fail("WVALID before the AWVALID of its burst");
