@@ -243,6 +243,57 @@ def check_config(model):
     print("configuration", len(cases), "cases")
 
 
+# FRAME-END COPIES AND THE REGISTER MAP
+def copies(model):
+    return [model.lib.skr_model_last_counter(0x180 + 4 * index) & 0xFFFFFFFF for index in range(21)]
+
+
+def counters(model):
+    return [model.counter(0x100 + 4 * index) for index in range(21)]
+
+
+def check_copies(model):
+    lib = model.lib
+    lib.skr_model_reset()
+    check(copies(model) == [0] * 21, "copies: 0 after reset")
+    check(lib.skr_model_build(1, 1) == 0x1203 and lib.skr_model_build(0, 0) == 0x1200,
+          "copies: BUILD version 1.2")
+    mapped = [0x000, 0x018, 0x020, 0x028, 0x040, 0x07C, 0x080, 0x0A8, 0x100, 0x150, 0x180, 0x1D0,
+              0x400, 0x57C, 0x600, 0x77C, 0x1D3]
+    unmapped = [0x01C, 0x02C, 0x03C, 0x08C, 0x0AC, 0x0B0, 0x0FC, 0x154, 0x17C, 0x1D4, 0x1FC, 0x200,
+                0x3FC, 0x580, 0x5FC, 0x780, 0x800, 0xFFC]
+    check(all(lib.skr_model_mapped(offset) for offset in mapped), "copies: mapped offsets")
+    check(not any(lib.skr_model_mapped(offset) for offset in unmapped), "copies: unmapped offsets")
+
+    image = scene(128, 64, 3)
+    writes = register_writes(128, 64, 1, 64, contrast=100)
+    check(model.run(image, writes) == 0, "copies: run")
+    first = counters(model)
+    check(first[12] > 6 and copies(model) == first, "copies: equal to the counters of the frame")
+    for offset in range(0x180, 0x1D4, 4):
+        lib.skr_model_reg_write(offset, -1)
+    refused = dict(writes)
+    refused[0x04C] = 72 | 64 << 16
+    check(model.run(image, refused, reset=False) == 1 and copies(model) == first
+          and counters(model) == first, "copies: kept by writes and a refused start")
+
+    # A ring of 6 that the host never reads keeps 5 records.
+    writes[0x070] = 6
+    lib.skr_model_reset()
+    lib.skr_model_set_idle_host(1)
+    check(model.run(image, writes, reset=False) == 0, "copies: run into a ring of 6")
+    jobs = first[12]
+    got = counters(model)
+    check(got[13] == 5 and got[9] == jobs - 5 and copies(model) == got, "copies: ring-full drops")
+    writes[0x064] = 2
+    check(model.run(image, writes, reset=False) == 0, "copies: second frame into the full ring")
+    second = counters(model)
+    check(second[12] < jobs and second[13] == 0 and second[9] == second[12] and copies(model) == second,
+          "copies: second frame dropped whole")
+    lib.skr_model_set_idle_host(0)
+    print(f"copies: {jobs} records with 5 kept in a ring of 6, then {second[12]} dropped")
+
+
 # STRIPE WIDTHS AND COUNTERS
 def check_stripes(model):
     image = scene(512, 128, 5)
@@ -759,6 +810,7 @@ def main():
     check_front(model, 320, 200, 4, 128, 1, 2)
     check_front(model, 1024, 256, 2, 512, 0, 3)
     check_config(model)
+    check_copies(model)
     check_units(model)
     check_stripes(model)
     check_staging(model, 64)

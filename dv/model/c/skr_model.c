@@ -27,10 +27,11 @@
 #define REG_COEF 0x400
 #define REG_COUNTER 0x100
 #define NUM_COUNTERS 21
+#define REG_LAST_COUNTER 0x180
 
 /* BUILD */
 #define VERSION_MAJOR 1
-#define VERSION_MINOR 1
+#define VERSION_MINOR 2
 
 enum {
   CNT_CANDIDATES,
@@ -99,6 +100,8 @@ static record_t *records;
 static int record_count;
 static int record_capacity;
 static uint32_t counters[NUM_COUNTERS];
+static uint32_t last_counters[NUM_COUNTERS];  /* frame-end copies */
+static int idle_host;
 static int record_words = RECORD_WORDS;
 static int pass_jobs[MAX_OCTAVES];  /* records finished in each pass */
 static uint32_t pass_counters[MAX_OCTAVES][NUM_COUNTERS];  /* counters at the end of each pass */
@@ -130,6 +133,7 @@ void skr_model_reset(void) {
   memset(staged, 0, sizeof(staged));
   staged[REG_RING_WATERMARK >> 2] = 0xFFFF;
   candidate_records = 0;
+  idle_host = 0;
   current_ring_base = 0;
   current_ring_size = 0;
   working_ring_size = 0;
@@ -138,6 +142,7 @@ void skr_model_reset(void) {
   free_octaves();
   record_count = 0;
   memset(counters, 0, sizeof(counters));
+  memset(last_counters, 0, sizeof(last_counters));
   memset(pass_jobs, 0, sizeof(pass_jobs));
   memset(pass_counters, 0, sizeof(pass_counters));
   stage_full = 0;
@@ -191,6 +196,8 @@ void skr_model_reg_write(int offset, int value) {
 }
 
 void skr_model_set_candidate_records(int enable) { candidate_records = enable != 0; }
+
+void skr_model_set_idle_host(int enable) { idle_host = enable != 0; }
 
 /* CONFIGURATION CHECKS */
 static int kernel_sum_ok(int bank) {
@@ -522,7 +529,18 @@ static void merge_pass(int o, int first) {
   }
   for (int i = 0; i < jobs; i++) records[first + i].stage_index = i;
   qsort(records + first, (size_t)jobs, sizeof(record_t), merge_order);
-  add_count(CNT_RECORDS, (uint64_t)jobs);
+  if (!idle_host) {
+    add_count(CNT_RECORDS, (uint64_t)jobs);
+    return;
+  }
+
+  /* ring slots */
+  int size = working_ring_size;
+  int fill = ((ring_wr - ring_rd) % size + size) % size;
+  int kept = jobs < size - 1 - fill ? jobs : size - 1 - fill;
+  add_count(CNT_RECORDS, (uint64_t)kept);
+  add_count(CNT_DROP_RING_FULL, (uint64_t)(jobs - kept));
+  ring_wr = (ring_wr + kept) % size;
 }
 
 /* PASS */
@@ -637,7 +655,8 @@ int skr_model_run(int desc_en, int budget_en) {
     run_pass(o, desc_en, budget);
     memcpy(pass_counters[o], counters, sizeof(counters));
   }
-  ring_wr = (int)((ring_wr + (int64_t)record_count) % ring_size);
+  if (!idle_host) ring_wr = (int)((ring_wr + (int64_t)record_count) % ring_size);
+  memcpy(last_counters, counters, sizeof(counters));
   return 0;
 }
 
@@ -682,6 +701,23 @@ int skr_model_counter(int offset) {
   int index = (offset - REG_COUNTER) >> 2;
   if (offset & 3 || index < 0 || index >= NUM_COUNTERS) return 0;
   return (int)counters[index];
+}
+
+int skr_model_last_counter(int offset) {
+  int index = (offset - REG_LAST_COUNTER) >> 2;
+  if (offset & 3 || index < 0 || index >= NUM_COUNTERS) return 0;
+  return (int)last_counters[index];
+}
+
+int skr_model_mapped(int offset) {
+  offset &= 0xFFC;
+  if (offset <= 0x018 || (offset >= REG_RING_RD && offset <= REG_RING_WATERMARK)) return 1;
+  if (offset >= REG_IN_ADDR_LO && offset <= REG_STAGE_SIZE) return 1;
+  if (offset >= REG_BASE1_ADDR_LO && offset < REG_BASE1_ADDR_LO + 48) return (offset & 0xC) != 0xC;
+  if (offset >= REG_COUNTER && offset < REG_COUNTER + 4 * NUM_COUNTERS) return 1;
+  if (offset >= REG_LAST_COUNTER && offset < REG_LAST_COUNTER + 4 * NUM_COUNTERS) return 1;
+  if (offset >= REG_COEF && offset < REG_COEF + 0x400) return ((offset >> 6) & 7) < SKR_NUM_SCALES;
+  return 0;
 }
 
 int skr_model_counter_known(int offset) {

@@ -25,6 +25,11 @@ void skr_model_reset(void);
 void skr_model_reg_write(int offset, int value);
 /* 1 makes every detector candidate a candidate record, as the present build does */
 void skr_model_set_candidate_records(int enable);
+/* 1 when the host takes no record during the frame. The counters and the
+   write index then follow the ring rule with RING_RD as it stands, so records
+   past the free slots are counted in CNT_DROP_RING_FULL. The records below are
+   still those of a ring that never fills, and the ring holds the first ones. */
+void skr_model_set_idle_host(int enable);
 /* Runs one frame from the staged registers and the shared memory.
    Returns the configuration check code (0 when the frame runs). */
 int skr_model_run(int desc_en, int budget_en);
@@ -44,12 +49,18 @@ int skr_model_pass_records(int octave);
 int skr_model_stage_full(void);
 /* BUILD register value of a build with these options */
 int skr_model_build(int desc_en, int budget_en);
-/* Counter register value at its APB offset, for a ring that never fills */
+/* Counter register value at its APB offset, for a ring that never fills
+   unless the host is idle */
 int skr_model_counter(int offset);
 /* The same at the end of pass o, for a frame stopped in a later pass */
 int skr_model_pass_counter(int octave, int offset);
 /* 1 for a counter that the model predicts, 0 for the clock counters */
 int skr_model_counter_known(int offset);
+/* Frame-end copy at its APB offset (0x180 to 0x1D0): the counter at the end of
+   the last frame that ran, 0 after reset */
+int skr_model_last_counter(int offset);
+/* 1 for an APB offset inside the register map */
+int skr_model_mapped(int offset);
 /* Scale image sample G_s of octave o at (x, y), in-frame positions */
 int skr_model_gauss(int octave, int scale, int x, int y);
 /* Expected octave base pixel written for octave o (1..3) */
