@@ -28,7 +28,7 @@ TOP_TESTS := regs staged reset \
   frame_noise_128x128_octaves2 frame_adjacent_128x64_header \
   stop_abort stop_abort_held stop_read stop_read_decerr stop_read_id stop_write stop_write_split \
   stop_write_decerr stop_abort_dense abort_mid_record ring_shrink ring_shrink_wait meet_done_w1c \
-  meet_ring_rd ring_rd_visible meet_frame_begin frame_flat_64x64 frame_dense_budget4 frame_dense1024_budget4 frame_mixed_budget4_octaves2 \
+  meet_ring_rd ring_rd_visible meet_frame_begin copies_held_ring_full frame_flat_64x64 frame_dense_budget4 frame_dense1024_budget4 frame_mixed_budget4_octaves2 \
   $(TOP_WIDTH_TESTS) \
   frame_blobs_128x72_octaves4_s64 frame_blobs_128x72_octaves4_s128 frame_blobs_128x88_octaves4 \
   frame_pyramid_384x216_s64 frame_pyramid_384x216_s256 frame_checker_64x64_octaves4_s64 \
@@ -77,6 +77,9 @@ TOP_ARGS.meet_done_w1c := +TEST=meet_done
 TOP_ARGS.meet_ring_rd := +TEST=meet_ring_rd
 TOP_ARGS.ring_rd_visible := +TEST=ring_rd_visible
 TOP_ARGS.meet_frame_begin := +TEST=meet_begin
+# Frame-end copies of a frame with ring-full drops, read after its DONE while
+# a held frame runs.
+TOP_ARGS.copies_held_ring_full := +TEST=copies +SCENE=dense_128x64 +STRIPE=64 +RING=6
 # A flat frame, where every gradient is zero and no record comes out.
 TOP_ARGS.frame_flat_64x64 := +TEST=frame +SCENE=flat_64x64 +STRIPE=64
 # The budget selector against the model, on dense tiles.

@@ -7,6 +7,7 @@ package skr_tb_pkg;
     input int value
   );
   import "DPI-C" function void skr_model_set_candidate_records(input int enable);
+  import "DPI-C" function void skr_model_set_idle_host(input int enable);
   import "DPI-C" function int skr_model_run(
     input int desc_en,
     input int budget_en
@@ -31,6 +32,8 @@ package skr_tb_pkg;
     input int offset
   );
   import "DPI-C" function int skr_model_counter_known(input int offset);
+  import "DPI-C" function int skr_model_last_counter(input int offset);
+  import "DPI-C" function int skr_model_mapped(input int offset);
   import "DPI-C" function int skr_model_base(
     input int octave,
     input int x,

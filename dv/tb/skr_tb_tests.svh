@@ -306,6 +306,43 @@ task automatic check_counters(input bit stopped);
         "CNT_KP_CYCLES above CNT_CYCLES");
 endtask
 
+// FRAME-END COPIES
+localparam int COPY_OFFSET = 'h80;  // LAST_CNT_<name> against CNT_<name>
+
+typedef logic [31:0] counter_set_t[NUM_COUNTERS];  // by counter index
+
+task automatic read_counter_set(input int first, output counter_set_t values);
+  for (int index = 0; index < NUM_COUNTERS; index++)
+    reg_read(12'(first + 4 * index), values[index]);
+endtask
+
+task automatic read_copies(output counter_set_t values);
+  read_counter_set(int'(REG_CNT_CANDIDATES) + COPY_OFFSET, values);
+endtask
+
+function automatic void take_model_copies(output counter_set_t values);
+  for (int index = 0; index < NUM_COUNTERS; index++)
+    values[index] = skr_model_last_counter(int'(REG_CNT_CANDIDATES) + COPY_OFFSET + 4 * index);
+endfunction
+
+function automatic int counter_index(logic [11:0] offset);
+  return (int'(offset) - int'(REG_CNT_CANDIDATES)) / 4;
+endfunction
+
+function automatic bit counter_known(int index);
+  return skr_model_counter_known(int'(REG_CNT_CANDIDATES) + 4 * index) != 0;
+endfunction
+
+// With every_counter clear, the clock counters that the model does not
+// predict are skipped.
+function automatic void compare_counter_sets(counter_set_t seen, counter_set_t expected,
+                                             bit every_counter, string what);
+  for (int index = 0; index < NUM_COUNTERS; index++)
+    if (every_counter || counter_known(index))
+      check_equal(seen[index], expected[index], $sformatf(
+                  "%0s: 0x%03h", what, int'(REG_CNT_CANDIDATES) + 4 * index));
+endfunction
+
 // Octave bases in memory against the model.
 task automatic check_bases();
   int mismatches = 0;
@@ -473,6 +510,8 @@ task automatic test_regs();
       'h0FC,
       'h154,
       'h158,
+      'h17C,
+      'h1D4,
       'h1FC,
       'h200,
       'h3FC,
@@ -499,13 +538,26 @@ task automatic test_regs();
   for (int offset = 'h080; offset <= 'h0A8; offset += 4)
     if (offset % 16 != 12) expect_reg(12'(offset), 0, '1, "base");
   for (int offset = 'h100; offset <= 'h150; offset += 4) expect_reg(12'(offset), 0, '1, "counter");
+  for (int offset = 'h180; offset <= 'h1D0; offset += 4)
+    expect_reg(12'(offset), skr_model_last_counter(offset), '1, "frame-end copy");
   for (int bank = 0; bank < 2; bank++)
     for (int scale = 0; scale < 6; scale++)
       for (int tap = 0; tap < 16; tap++)
         expect_reg(12'('h400 + 'h200 * bank + 'h40 * scale + 4 * tap), 0, '1, "COEF");
 
+  // every address against the model's map
+  for (int offset = 0; offset < 'h1000; offset += 4) begin
+    bit mapped = skr_model_mapped(offset) != 0;
+    apb_read(12'(offset), data, !mapped);
+    if (!mapped) check_equal(data, 0, $sformatf("read of unmapped 0x%03h", offset));
+  end
+  check(skr_model_mapped('h180) != 0 && skr_model_mapped('h1D0) != 0,
+        "the model maps the frame-end copies");
+
   // unmapped addresses
   foreach (unmapped[index]) begin
+    check(skr_model_mapped(unmapped[index]) == 0, $sformatf(
+          "the model maps 0x%03h", unmapped[index]));
     apb_read(12'(unmapped[index]), data, 1);
     check_equal(data, 0, $sformatf("read of unmapped 0x%03h", unmapped[index]));
     apb_write(12'(unmapped[index]), '1, 4'hF, 1);
@@ -530,6 +582,9 @@ task automatic test_regs();
   expect_reg(REG_CNT_DROP_STAGE, 0, '1, "counter after a write");
   expect_reg(REG_CNT_DROP_KP_STOP, 0, '1, "counter after a write");
   expect_reg(REG_CNT_MERGE_CYCLES, 0, '1, "counter after a write");
+  for (int offset = 'h180; offset <= 'h1D0; offset += 4) reg_write(12'(offset), '1);
+  for (int offset = 'h180; offset <= 'h1D0; offset += 4)
+    expect_reg(12'(offset), skr_model_last_counter(offset), '1, "frame-end copy after a write");
 
   // field widths
   begin
@@ -781,6 +836,14 @@ task automatic expect_model_records_for_legal();
   host_on = 1;
   wait_done("first frame");
   check_clean_end(legal_count);
+  begin
+    counter_set_t copies, model_copies, counters;
+    read_copies(copies);
+    take_model_copies(model_copies);
+    read_counter_set(int'(REG_CNT_CANDIDATES), counters);
+    compare_counter_sets(copies, model_copies, 0, "copy of the first frame against the model");
+    compare_counter_sets(copies, counters, 1, "copy of the first frame against its counter");
+  end
 
   // read index range of the working ring
   apb_write(REG_RING_RD, 64);
@@ -1041,6 +1104,7 @@ endtask
 `include "skr_tb_kp_tests.svh"
 `include "skr_tb_measure_tests.svh"
 `include "skr_tb_merge_tests.svh"
+`include "skr_tb_copy_tests.svh"
 
 // MAIN
 initial begin
@@ -1091,6 +1155,7 @@ initial begin
     "merge_stop": test_merge_stop();
     "stage_overlap": test_stage_overlap();
     "perf_merge": test_perf_merge();
+    "copies": test_copies();
     default: check(0, {"unknown test ", test_name});
   endcase
   repeat (20) @(posedge clk);
