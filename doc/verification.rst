@@ -36,7 +36,9 @@ Environment
   identities with ``CNT_DROP_STAGE`` and ``CNT_DROP_KP_STOP`` are checked
   at the end of every frame, stopped or not. The model can
   also list each detector candidate as a record of its own, with flag bit 0
-  set, for checks of the front alone.
+  set, for checks of the front alone. For a host that takes no record
+  during a frame, it applies the ring rule to the counters, so the
+  ring-full drops of a small ring are predicted too.
 - Every test has a cycle watchdog, runs with assertions on and a seed
   (see below), and ends with a pass and fail count.
 
@@ -263,13 +265,24 @@ are not in the build yet.
    * - ``frame_adjacent_128x64_s64``, ``_s128``
      - a maximum and a minimum in one clock, against the model
    * - ``regs``
-     - reset values, unmapped addresses, byte lanes of every writable
-       register, read-only writes (the counters up to
-       ``CNT_MERGE_CYCLES``), W1C, every configuration check code 1 to 16,
-       the read index range, ``BUILD`` version 1.1
+     - reset values, the error response of every address against the
+       model's map, byte lanes of every writable register, read-only writes
+       (the counters up to ``CNT_MERGE_CYCLES`` and every frame-end copy),
+       W1C, every configuration check code 1 to 16, the read index range,
+       ``BUILD`` version 1.2, and the copies of the first frame against
+       its counters
    * - ``staged``
      - staged registers during a frame, held start and overrun, a new ring
        waiting with ``DRAIN_WAIT``, an abort of a waiting start
+   * - ``copies_held_ring_full``
+     - a frame of ``dense_128x64`` into a ring of 6 that the host does not
+       read (75 record jobs, 70 dropped for a full ring) with a second
+       ``START`` held while it runs. When ``o_irq`` rises every frame-end
+       copy is read and compared with the model's counters of that frame,
+       and again while the held frame runs. The held frame (``BUDGET`` 4,
+       every record dropped) is then compared the same way, its copies also
+       with its live counters, and a refused start and an abort while idle
+       must leave both unchanged
    * - ``reset``
      - reset in mid-traffic, an APB read in the first clock after reset, a
        clean frame after it
