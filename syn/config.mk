@@ -65,8 +65,10 @@ export PLACE_DENSITY ?= 0.55
 # routing, so its repair aims higher.
 SKR_HOLD_MARGIN_skr_axi_wr_arb := 25
 
-# The merge's min tree missed hold at BC by 0.02 ps at 10 ps.
-SKR_HOLD_MARGIN_skr_merge := 15
+# The merge's min tree missed hold at BC by 0.02 ps at 10 ps. At 15 ps it
+# missed by 11.9 ps after routing, from i_rec_row[7] into wd_in[31] of the
+# key macros, where one buffer drives three macros through 35 fF of load.
+SKR_HOLD_MARGIN_skr_merge := 30
 
 # At 10 ps the window memory missed hold at BC by 1.0 ps after routing, from
 # i_frame_w[1] into u_read.r2_x_r[25]. The extracted wires and the insertion
