@@ -65,8 +65,10 @@ export PLACE_DENSITY ?= 0.55
 # routing, so its repair aims higher.
 SKR_HOLD_MARGIN_skr_axi_wr_arb := 25
 
-# The merge's min tree missed hold at BC by 0.02 ps at 10 ps.
-SKR_HOLD_MARGIN_skr_merge := 15
+# The merge's min tree missed hold at BC by 0.02 ps at 10 ps. At 15 ps it
+# missed by 11.9 ps after routing, from i_rec_row[7] into wd_in[31] of the
+# key macros, where one buffer drives three macros through 35 fF of load.
+SKR_HOLD_MARGIN_skr_merge := 30
 
 # At 10 ps the window memory missed hold at BC by 1.0 ps after routing, from
 # i_frame_w[1] into u_read.r2_x_r[25]. The extracted wires and the insertion
@@ -91,7 +93,15 @@ SKR_HOLD_MARGIN_skr_regs := 25
 # may therefore add up to 60%.
 SKR_HOLD_BUFFER_PERCENT_skr_axi_wr_arb := 60
 
-export SETUP_SLACK_MARGIN ?= 0
+# The window memory missed setup at WC by 38.4 ps after routing, where
+# global routing had left 16.2 ps. The failing paths run from the reset into
+# flops clocked 578 ps into its tree at WC, through about 50 hold buffers,
+# though every reset path then meets hold at BC with over 130 ps to spare.
+# Its repair aims 60 ps above setup, and the worst of them still misses by
+# 10.8 ps after routing.
+SKR_SETUP_MARGIN_skr_window := 60
+
+export SETUP_SLACK_MARGIN ?= $(or $(SKR_SETUP_MARGIN_$(DESIGN_NAME)),0)
 export HOLD_SLACK_MARGIN ?= $(or $(SKR_HOLD_MARGIN_$(DESIGN_NAME)),10)
 export SKR_HOLD_BUFFER_PERCENT ?= $(SKR_HOLD_BUFFER_PERCENT_$(DESIGN_NAME))
 export TNS_END_PERCENT ?= 100
