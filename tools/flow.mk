@@ -171,15 +171,18 @@ synth: synth-top
 	@$(call syn_summary,top,$(SYN_DIR)/top.txt)
 
 # Failing flop-to-flop paths of the whole engine by unit, from the netlist of
-# the last make synth, timed by OpenSTA without wires. Fails where one crosses
-# a unit boundary.
+# the last make synth, timed by OpenSTA without wires. Each unit's registers
+# are timed to those of every other unit, and the target fails on any of
+# those paths that misses the clock.
 STA ?= sta
 synth-crossing:
 	@if [ ! -s $(SYN_DIR)/top/skr_sift.v ]; then echo "unit crossing: FAILED, no netlist (run make synth first)"; exit 1; fi
 	@CROSSING_LIBS="$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)" CROSSING_NETLIST=$(SYN_DIR)/top/skr_sift.v \
 	  CROSSING_REPORT=$(SYN_DIR)/crossing.rpt $(STA) -no_init -exit $(ROOT)/syn/unit_crossing.tcl \
 	  > $(SYN_DIR)/crossing.log 2>&1 || { tail -n 5 $(SYN_DIR)/crossing.log; echo "unit crossing: FAILED"; exit 1; }
-	@python3 $(ROOT)/syn/unit_crossing.py $(SYN_DIR)/crossing.rpt | tee $(SYN_DIR)/crossing.txt
+	@status=0; python3 $(ROOT)/syn/unit_crossing.py $(SYN_DIR)/crossing.rpt > $(SYN_DIR)/crossing.txt || status=$$?; \
+	  cat $(SYN_DIR)/crossing.txt; \
+	  if [ $$status -ne 0 ]; then echo "unit crossing: FAILED"; exit 1; fi
 
 # EQUIVALENCE
 # The netlist of the last synthesis run is proved against a word-level
