@@ -49,7 +49,7 @@ SYN_PKG := $(ROOT)/rtl/pkg/skr_pkg.sv
 
 .PHONY: elab elab-units synth synth-crossing synth-unit $(addprefix elab-,$(SHIPPED_BUILDS)) $(addprefix synth-,$(SYN_UNITS)) \
         $(addprefix elab-match-,$(MATCH_BUILDS)) synth-match \
-        synth-top equiv-unit $(addprefix equiv-,$(SYN_UNITS)) $(addprefix elab-unit-,$(ELAB_UNITS))
+        synth-top synth-match-run equiv-unit $(addprefix equiv-,$(SYN_UNITS)) $(addprefix elab-unit-,$(ELAB_UNITS))
 
 # ELABORATION CHECK
 # Latches, loops, undriven and multiply driven nets are refused. Macros stay
@@ -155,20 +155,25 @@ syn_summary = status=0; \
   exit $$status
 
 # The whole matcher in its shipped build, under its own constraints.
-synth-match:
+synth-match-run:
 	@mkdir -p $(SYN_DIR)
 	@echo "synthesis of skr_match"
 	@rm -rf $(SYN_DIR)/match
 	@$(call syn_run,skr_match,$(SYN_DIR)/match,$(ROOT)/rtl/skr_match.f,,$(call match_build_params,pe64_slots8),$(SYN_MATCH_SDC)) \
 	  || { tail -n 30 $(SYN_DIR)/match.log; echo "synthesis of skr_match FAILED"; exit 1; }
 	@$(call syn_note,$(SYN_DIR)/match)
+
+synth-match: synth-match-run
 	@$(call syn_summary,match,$(SYN_DIR)/match.txt)
 
 synth-unit: $(addprefix synth-,$(SYN_UNITS))
 	@$(call syn_summary,$(SYN_UNITS),$(SYN_DIR)/units.txt)
 
-synth: synth-top
-	@$(call syn_summary,top,$(SYN_DIR)/top.txt)
+# Both blocks at full size. A failed run still leaves the other to run, and
+# the summary then fails on the missing figures.
+synth:
+	@mkdir -p $(SYN_DIR); $(MAKE) --no-print-directory -k synth-top synth-match-run; \
+	  $(call syn_summary,top match,$(SYN_DIR)/synth.txt)
 
 # Failing flop-to-flop paths of the whole engine by unit, from the netlist of
 # the last make synth, timed by OpenSTA without wires. Each unit's registers
@@ -236,19 +241,33 @@ PNR_MACRO_PLACER_ARGS := -use_full_halo
 # past the hold repair's buffer limit. CTS_ARGS replaces the flow's whole
 # list, so the flow's two options come first.
 PNR_CTS_ARGS_merge := -sink_clustering_enable -repair_clock_nets -max_skew 60
-PNR_BLOCKS := axi_wr_arb base_writer ring_writer fetch filter_bank detect select kp_queue window \
+PNR_ENGINE_BLOCKS := axi_wr_arb base_writer ring_writer fetch filter_bank detect select kp_queue window \
   orient desc merge regs seq refine
+# The matcher's units at its shipped size (64 x 8), the defaults of their parameters.
+PNR_MATCH_BLOCKS := match_regs match_seq match_rd match_qload match_map match_array match_out
+PNR_BLOCKS := $(PNR_ENGINE_BLOCKS) $(PNR_MATCH_BLOCKS)
+# Layouts that run at once in make pnr, each on PNR_CORES threads.
+PNR_JOBS ?= 3
+# A block's units read its own file list and constraints.
+pnr_block = $(if $(filter match_%,$(1)),match,sift)
 pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/skr_$(1)/base
 pnr_reports = $(PNR_DIR)/$(1)/flow/reports/asap7/skr_$(1)/base
 
 .PHONY: pnr pnr-report pnr-equiv $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix pnr-equiv-,$(PNR_BLOCKS)) \
         $(addprefix pnr-hold-,$(PNR_BLOCKS))
 
-# The release checks close with the whole engine's synthesis and its
-# gate-level runs. Synthesis writes its netlist even where it misses the
-# clock, so the rest go on and the target still fails.
-pnr: $(addprefix pnr-,$(PNR_BLOCKS))
-	@$(MAKE) --no-print-directory -k pnr-report pnr-equiv synth gate
+# Every unit is laid out, PNR_JOBS at a time, even where one fails, and the
+# release checks close with the synthesis of both blocks and the gate-level
+# runs. Synthesis writes its netlist even where it misses the clock, so the
+# rest go on and the target still fails.
+pnr:
+	@status=0; \
+	  $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_BLOCKS)) || status=1; \
+	  $(MAKE) --no-print-directory -k pnr-report || status=1; \
+	  $(MAKE) --no-print-directory -k -j$(PNR_JOBS) pnr-equiv || status=1; \
+	  $(MAKE) --no-print-directory -k synth gate || status=1; \
+	  if [ $$status -ne 0 ]; then echo "make pnr: FAILED"; fi; \
+	  exit $$status
 
 pnr-report:
 	@python3 $(ROOT)/syn/pnr_figures.py $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)) | tee $(PNR_DIR)/figures.txt
@@ -257,7 +276,7 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
 	@echo "layout of skr_$*: synthesis"
 	@date +%s > $(PNR_DIR)/$*/start.txt
-	@$(call syn_run,skr_$*,$(PNR_DIR)/$*/syn,$(ROOT)/rtl/skr_sift.f,,) \
+	@$(call syn_run,skr_$*,$(PNR_DIR)/$*/syn,$(ROOT)/rtl/skr_$(call pnr_block,$*).f,,,$(ROOT)/syn/skr_$(call pnr_block,$*).sdc) \
 	  || { tail -n 30 $(PNR_DIR)/$*/syn.log; echo "layout of skr_$*: synthesis FAILED"; exit 1; }
 	@echo "layout of skr_$*: place and route"
 	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
