@@ -20,11 +20,14 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(or $(SKR_TOP),$(SKR_TOP_$(SKR_UNIT)))
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
-# Units use arithmetic of other folders, so every block reads the whole list.
+# Units use arithmetic of other folders, so every unit reads the whole list
+# of its block, the engine (skr_sift) or the matcher (skr_match), and the
+# block's constraints.
+SKR_BLOCK := $(if $(filter skr_match%,$(DESIGN_NAME)),skr_match,skr_sift)
 skr_list = $(addprefix $(dir $(1)),$(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*\#' -e '^[[:space:]]*//' $(1)))
-export VERILOG_FILES = $(call skr_list,$(SKR_ROOT)/rtl/skr_sift.f)
+export VERILOG_FILES = $(call skr_list,$(SKR_ROOT)/rtl/$(SKR_BLOCK).f)
 export SYNTH_HDL_FRONTEND = slang
-export SDC_FILE = $(SKR_ROOT)/syn/skr_sift.sdc
+export SDC_FILE = $(SKR_ROOT)/syn/$(SKR_BLOCK).sdc
 
 # MACROS
 # Every macro with a simulation model is offered to the flow; unused ones are ignored.
