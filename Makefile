@@ -14,7 +14,7 @@ help:
 	@echo "make perf             filter bank, keypoint and merge figures on 1024x256 passes"
 	@echo "make synth-unit       synthesis and timing of the filter bank and detector"
 	@echo "make synth-match      synthesis and timing of the whole matcher, 64 x 8"
-	@echo "make gate             netlist of make synth: one frame test, and reset from unknown state"
+	@echo "make gate             netlists of make synth: top-level tests, and reset from unknown state"
 	@echo "make mutants          one-line RTL faults against their tests"
 	@echo "make check-scales     model scale images against SciPy"
 	@echo "make formal           unit proofs, one line each with its result and depth"

@@ -702,49 +702,67 @@ closes each of them within a minute.
 Gate level
 ----------
 
-``make gate`` runs the netlist of ``make synth`` in the simulator, with the
+``make gate`` runs the netlists of ``make synth`` in the simulator, with the
 platform's behavioural cell models (their timing left out, so every cell has
 zero delay) and our own models of the RAM macros from ``rtl/macros``. The
-netlist is synthesized with ``DESC_EN`` and ``BUDGET_EN`` set. Its top is
-renamed and placed in a shell that carries the engine's name, ports and
-parameters (``dv/gate/skr_sift_netlist_wrap.sv``), so the testbenches
-instantiate it as they do the RTL, and the shell refuses any other build.
-Every flop of the netlist starts unknown, and nothing is initialized.
+engine's netlist is synthesized with ``DESC_EN`` and ``BUDGET_EN`` set, and
+the matcher's at 64 x 8. Each top is renamed and placed in a shell that
+carries the block's name, ports and parameters
+(``dv/gate/skr_sift_netlist_wrap.sv``, ``dv/gate/skr_match_netlist_wrap.sv``),
+so the testbenches instantiate it as they do the RTL, and the shell refuses
+any other build. Every flop of a netlist starts unknown, and nothing is
+initialized.
 
 The assertions inside the RTL and the cover points that the Verilator builds
 bind into it do not exist in a netlist, so they are left out of these runs.
-The checks at the ports remain: the scoreboard, the AXI protocol checker and
-the counter checks of the top-level testbench, and the reset testbench below.
+The checks at the ports remain: the scoreboards, the AXI protocol checkers
+and the counter checks of the top-level testbenches, and the reset
+testbenches below.
 
-``make gate`` runs the first three targets below. Each of them fails when
-``build/syn/top/skr_sift.v`` is missing or was synthesized from RTL other
-than the work tree's (synthesis keeps a copy of the sources it read), so
-``make synth`` comes first.
+``make gate`` runs three targets for each block, ``gate-top``,
+``gate-xreset`` and ``gate-xreset-planted`` for the engine and
+``gate-match-top``, ``gate-match-xreset`` and ``gate-match-xreset-planted``
+for the matcher. Each of them fails when the block's netlist
+(``build/syn/top/skr_sift.v``, ``build/syn/match/skr_match.v``) is missing
+or was synthesized from RTL other than the work tree's (synthesis keeps a
+copy of the sources it read, and ``gate-current`` and
+``gate-match-current`` compare it), so ``make synth`` comes first.
 
 - ``gate-top`` runs the top-level tests named in ``GATE_TESTS`` (``regs``
   and ``frame_checker_64x64`` unless set) against the C model, as
-  ``test-top`` runs them but always from unknown flops. Tests that need
-  another build (``TOP_PARAMS``) are refused. Each run prints the clocks it
-  simulated, and a run that takes longer than ``GATE_TIMEOUT`` (3,600 s) is
-  ended and fails.
-- ``gate-xreset`` runs ``dv/gate/tb_skr_xreset.sv``. It holds reset for 8
-  clocks, releases it and checks the control outputs at every falling edge,
-  from the first rising edge in reset to 256 clocks after the release. An
-  output that is unknown or floating fails, and so does a value other than
-  those in the table below. Every input is known. The APB is idle apart from
-  a read of ``ID`` whose setup phase falls in the first clock after the
-  release, and which must complete in its first access phase with the ID
-  value. The AXI subordinate is idle with its ready outputs low, so a valid
-  that is held keeps the value it starts with.
+  ``test-top`` runs them on the same seed but always from unknown flops.
+  ``gate-match-top`` does the same with the matcher's tests in
+  ``GATE_MATCH_TESTS`` (``regs`` and ``sets_edges`` unless set). Tests that
+  need another build (``TOP_PARAMS``, or the matcher's 8 x 2 tests) are
+  refused. Each run prints the clocks it simulated, and a run that takes
+  longer than ``GATE_TIMEOUT`` (3,600 s) is ended and fails.
+- ``gate-xreset`` runs ``dv/gate/tb_skr_xreset.sv`` on the engine, and
+  ``gate-match-xreset`` runs ``dv/gate/tb_skr_match_xreset.sv`` on the
+  matcher. Both share their checks. Each holds reset for 8 clocks, releases
+  it and checks the control outputs at every falling edge, from the first
+  rising edge in reset to 256 clocks after the release. An output that is
+  unknown or floating fails, and so does a value other than those in the
+  table below, which both interface specifications give. Every input is
+  known. The APB is idle apart from a read of ``ID`` whose access phase
+  falls in the first clock after the release, where it must complete with
+  the block's ID value and ``o_pslverr`` low. The AXI subordinate is idle
+  with its ready outputs low, so a valid that is held keeps the value it
+  starts with.
 - ``gate-xreset-planted`` checks the reset testbench itself. It copies the
   netlist into the build folder with the reset of one control flop removed
   (``GATE_PLANT_FLOP``, the write arbiter's ``awvalid_r`` unless set) and
   passes only when ``gate-xreset`` fails on the copy with that flop's output
-  (``GATE_PLANT_OUTPUT``) unknown. ``dv/gate/plant_reset_fault.py`` removes
-  the reset by tying each reset input of the gates that feed only that flop
-  to its inactive value.
-- ``gate-xreset-rtl`` runs the reset testbench on the RTL. It is not part
-  of ``make gate``.
+  (``GATE_PLANT_OUTPUT``) unknown. ``gate-match-xreset-planted`` does the
+  same for the matcher with the read engine's ``arvalid_r``, which drives
+  ``o_axi_arvalid`` (``GATE_MATCH_PLANT_FLOP``, ``GATE_MATCH_PLANT_OUTPUT``).
+  ``dv/gate/plant_reset_fault.py`` computes that flop's next state with the
+  reset held inactive. Each reset input of a gate that feeds only that flop
+  is tied to its inactive value, and a gate that carries the reset to other
+  flops as well is copied for that flop alone, with the copy's reset inputs
+  tied. The matcher's valid flops take their reset through such a shared
+  gate, where it is joined with a clear.
+- ``gate-xreset-rtl`` and ``gate-match-xreset-rtl`` run the reset
+  testbenches on the RTL. They are not part of ``make gate``.
 
 .. list-table::
    :header-rows: 1
@@ -754,7 +772,7 @@ than the work tree's (synthesis keeps a copy of the sources it read), so
      - after the release
    * - ``o_axi_arvalid``, ``o_axi_awvalid``, ``o_axi_wvalid``
      - 0
-     - 0, since no frame is started
+     - 0, since no frame or job is started
    * - ``o_axi_rready``, ``o_axi_bready``
      - 0
      - 1
