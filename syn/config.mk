@@ -96,13 +96,13 @@ SKR_HOLD_MARGIN_skr_regs := 25
 # may therefore add up to 60%.
 SKR_HOLD_BUFFER_PERCENT_skr_axi_wr_arb := 60
 
-# The window memory missed setup at WC by 38.4 ps after routing, where
-# global routing had left 16.2 ps. The failing paths run from the reset into
-# flops clocked 578 ps into its tree at WC, through about 50 hold buffers,
-# though every reset path then meets hold at BC with over 130 ps to spare.
-# Its repair aims 60 ps above setup, and the worst of them still misses by
-# 10.8 ps after routing.
-SKR_SETUP_MARGIN_skr_window := 60
+# The window memory's reset reaches thousands of flops clocked 260 ps or
+# more into its tree at BC, so the hold repair pads the reset net, and the
+# padded paths lose up to 70 ps between global and detailed routing. With no
+# setup repair margin they missed setup at WC by 38.4 ps after routing, and
+# with 60 ps by 10.8 ps. At 150 ps the routed window meets setup at WC with
+# 164.9 ps to spare (175.7 ps on reset paths).
+SKR_SETUP_MARGIN_skr_window := 150
 
 export SETUP_SLACK_MARGIN ?= $(or $(SKR_SETUP_MARGIN_$(DESIGN_NAME)),0)
 export HOLD_SLACK_MARGIN ?= $(or $(SKR_HOLD_MARGIN_$(DESIGN_NAME)),10)
