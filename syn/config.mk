@@ -96,7 +96,7 @@ SKR_HOLD_MARGIN_skr_regs := 25
 # may therefore add up to 60%.
 SKR_HOLD_BUFFER_PERCENT_skr_axi_wr_arb := 60
 
-# The window memory's reset reaches thousands of flops clocked 260 ps or
+# The window memory's reset reaches thousands of flops clocked 339 ps or
 # more into its tree at BC, so the hold repair pads the reset net, and the
 # padded paths lose up to 70 ps between global and detailed routing. With no
 # setup repair margin they missed setup at WC by 38.4 ps after routing, and
