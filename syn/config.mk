@@ -88,6 +88,12 @@ SKR_HOLD_MARGIN_skr_filter_bank := 30
 # than at clock tree synthesis, where the repair had aimed at 10 ps.
 SKR_HOLD_MARGIN_skr_regs := 25
 
+# At 10 ps the matcher's PE array missed hold at BC by 0.8 ps after routing,
+# from i_bcast[8] into bcast_r[8], where global routing had left at least
+# 10 ps. The inputs of its root register and the store words into the query
+# macros lose the most to the extracted wires and the insertion measured on them.
+SKR_HOLD_MARGIN_skr_match_array := 20
+
 # The write arbiter pads about half as many buffers as it has cells for
 # hold, mostly in register slices whose flops feed themselves through a
 # mux. The repairs at clock tree synthesis and at global routing both
