@@ -4,7 +4,6 @@ common/skr_ram_sp.sv
 common/skr_ram_1r1w.sv
 common/skr_fifo.sv
 common/skr_skid.sv
-common/skr_reset_reg.sv
 match/skr_match_pkg.sv
 match/skr_match_check.sv
 match/skr_match_regs.sv

@@ -4,7 +4,6 @@ common/skr_ram_sp.sv
 common/skr_ram_1r1w.sv
 common/skr_fifo.sv
 common/skr_skid.sv
-common/skr_reset_reg.sv
 fetch/skr_fetch_pkg.sv
 fetch/skr_fetch_issue.sv
 fetch/skr_fetch_unpack.sv

@@ -3,4 +3,3 @@ skr_ram_sp.sv
 skr_ram_1r1w.sv
 skr_fifo.sv
 skr_skid.sv
-skr_reset_reg.sv
