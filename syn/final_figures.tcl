@@ -52,9 +52,11 @@ foreach net [$block getNets] {
 puts $figures_file "unrouted_nets $unrouted"
 
 # SLACK AT EACH CORNER
+# Slacks are written unrounded, as a miss of a few hundredths of a
+# picosecond would otherwise read as -0.0 and pass.
 foreach corner {WC BC} {
-  puts $figures_file "setup_slack_ps_$corner [format %.1f [worst_slack -max -corner $corner]]"
-  puts $figures_file "hold_slack_ps_$corner [format %.1f [worst_slack -min -corner $corner]]"
+  puts $figures_file "setup_slack_ps_$corner [worst_slack -max -corner $corner]"
+  puts $figures_file "hold_slack_ps_$corner [worst_slack -min -corner $corner]"
 }
 
 # RESET AT EACH CORNER
@@ -65,7 +67,37 @@ foreach corner {WC BC} {
     set paths [find_timing_paths -from $reset_port -path_delay $bound -corner $corner]
     if {[llength $paths] == 0} { continue }
     set slack [get_property [lindex $paths 0] slack]
-    puts $figures_file "reset_${check}_slack_ps_$corner [format %.1f $slack]"
+    puts $figures_file "reset_${check}_slack_ps_$corner $slack"
   }
 }
+
+# ENDPOINTS WITHOUT A TIMED PATH
+# Each register data pin or output port that has no setup or no hold path
+# is listed with the tie cell that drives it, or else with the startpoints
+# of its fan-in. syn/pnr_figures.py decides which of them the constraints
+# excuse.
+set untimed_file [open $::env(REPORTS_DIR)/6_untimed.rpt w]
+set untimed 0
+foreach pin [concat [all_registers -data_pins] [all_outputs]] {
+  if {[get_property $pin slack_max] < 1e29 && [get_property $pin slack_min] < 1e29} { continue }
+  incr untimed
+  set ties {}
+  foreach driver [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"] {
+    set master [[ord::get_db] findMaster [get_property [get_cells -of_objects $driver] ref_name]]
+    if {[$master getType] in {CORE_TIEHIGH CORE_TIELOW}} {
+      lappend ties [get_full_name $driver]
+    }
+  }
+  if {[llength $ties] > 0} {
+    puts $untimed_file "[get_full_name $pin] tie [join $ties]"
+    continue
+  }
+  set starts {}
+  foreach start [get_fanin -to $pin -startpoints_only -flat] {
+    lappend starts [get_full_name $start]
+  }
+  puts $untimed_file "[get_full_name $pin] from [join $starts]"
+}
+close $untimed_file
+puts $figures_file "untimed_endpoints $untimed"
 close $figures_file
