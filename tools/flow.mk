@@ -269,8 +269,15 @@ pnr:
 	  if [ $$status -ne 0 ]; then echo "make pnr: FAILED"; fi; \
 	  exit $$status
 
+# The table is written to a file first, as a pipe into tee would end with
+# the status of tee.
 pnr-report:
-	@python3 $(ROOT)/syn/pnr_figures.py $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)) | tee $(PNR_DIR)/figures.txt
+	@mkdir -p $(PNR_DIR)
+	@status=0; python3 $(ROOT)/syn/pnr_figures.py $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)) \
+	  > $(PNR_DIR)/figures.txt || status=$$?; \
+	  cat $(PNR_DIR)/figures.txt; \
+	  if [ $$status -ne 0 ]; then echo "layout figures: FAILED"; fi; \
+	  exit $$status
 
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
