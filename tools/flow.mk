@@ -279,6 +279,8 @@ pnr-report:
 	  if [ $$status -ne 0 ]; then echo "layout figures: FAILED"; fi; \
 	  exit $$status
 
+# The stock flow runs its stages one at a time: under make pnr's jobs it
+# looked for the constraint files of stages that had not yet run.
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
 	@echo "layout of skr_$*: synthesis"
@@ -286,7 +288,7 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	@$(call syn_run,skr_$*,$(PNR_DIR)/$*/syn,$(ROOT)/rtl/skr_$(call pnr_block,$*).f,,,$(ROOT)/syn/skr_$(call pnr_block,$*).sdc) \
 	  || { tail -n 30 $(PNR_DIR)/$*/syn.log; echo "layout of skr_$*: synthesis FAILED"; exit 1; }
 	@echo "layout of skr_$*: place and route"
-	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+	@$(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
 	  SKR_TOP=skr_$* WORK_HOME=$(PNR_DIR)/$*/flow FLOW_HOME=$(FLOW_HOME) \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
 	  SKR_MACRO_PLACER_ARGS="$(PNR_MACRO_PLACER_ARGS)" \
@@ -300,7 +302,7 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 # what each endpoint missed without them (syn/hold_causes.tcl).
 $(addprefix pnr-hold-,$(PNR_BLOCKS)): pnr-hold-%:
 	@if [ ! -s $(call pnr_results,$*)/6_final.odb ]; then echo "hold causes of skr_$*: FAILED, no routed database"; exit 1; fi
-	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+	@$(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
 	  SKR_TOP=skr_$* WORK_HOME=$(PNR_DIR)/$*/flow FLOW_HOME=$(FLOW_HOME) \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
 	  RUN_SCRIPT=$(ROOT)/syn/hold_causes.tcl RUN_LOG_NAME_STEM=6_hold_causes run \
