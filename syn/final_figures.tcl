@@ -73,23 +73,34 @@ foreach corner {WC BC} {
 
 # ENDPOINTS WITHOUT A TIMED PATH
 # Each register data pin or output port that has no setup or no hold path
-# is listed with the tie cell that drives it, or else with the startpoints
-# of its fan-in. syn/pnr_figures.py decides which of them the constraints
-# excuse.
+# is listed with the tie cell that drives it, directly or through buffers
+# and inverters that the repair may have put on a tie net, or else with the
+# startpoints of its fan-in. syn/pnr_figures.py decides which of them the
+# constraints excuse.
+proc skr_tie_driver {pin} {
+  set net [get_nets -quiet -of_objects $pin]
+  for {set depth 0} {$depth < 32 && $net ne ""} {incr depth} {
+    set driver [get_pins -quiet -of_objects $net -filter "direction == output"]
+    if {[llength $driver] != 1} { return "" }
+    set cell [get_cells -of_objects $driver]
+    set master [[ord::get_db] findMaster [get_property $cell ref_name]]
+    if {$master eq "NULL"} { return "" }
+    if {[$master getType] in {CORE_TIEHIGH CORE_TIELOW}} { return [get_full_name $driver] }
+    set inputs [get_pins -quiet -of_objects $cell -filter "direction == input"]
+    if {[llength $inputs] != 1} { return "" }
+    set net [get_nets -quiet -of_objects $inputs]
+  }
+  return ""
+}
+
 set untimed_file [open $::env(REPORTS_DIR)/6_untimed.rpt w]
 set untimed 0
 foreach pin [concat [all_registers -data_pins] [all_outputs]] {
   if {[get_property $pin slack_max] < 1e29 && [get_property $pin slack_min] < 1e29} { continue }
   incr untimed
-  set ties {}
-  foreach driver [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"] {
-    set master [[ord::get_db] findMaster [get_property [get_cells -of_objects $driver] ref_name]]
-    if {[$master getType] in {CORE_TIEHIGH CORE_TIELOW}} {
-      lappend ties [get_full_name $driver]
-    }
-  }
-  if {[llength $ties] > 0} {
-    puts $untimed_file "[get_full_name $pin] tie [join $ties]"
+  set tie [skr_tie_driver $pin]
+  if {$tie ne ""} {
+    puts $untimed_file "[get_full_name $pin] tie $tie"
     continue
   }
   set starts {}
