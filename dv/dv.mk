@@ -21,7 +21,7 @@ TOP_MERGE_TESTS := frame_widths frame_merge_cloud_1024x256 frame_merge_cloud10_1
   $(TOP_MERGE_STOPS)
 
 # Every test is a name and its plusargs.
-TOP_TESTS := regs staged reset \
+TOP_TESTS := regs staged reset reset_keypoint_1 reset_keypoint_4 \
   frame_checker_64x64 frame_checker10_128x64 frame_blobs_208x128 frame_border_256x64 \
   frame_noise10_128x128 frame_mixed_240x240 frame_adjacent_128x64_s64 \
   frame_adjacent_128x64_s128 frame_cloud_1024x256 frame_cloud10_1024x256 frame_dense_ring_full \
@@ -41,6 +41,13 @@ TOP_TESTS := regs staged reset \
 TOP_ARGS.regs := +TEST=regs
 TOP_ARGS.staged := +TEST=staged
 TOP_ARGS.reset := +TEST=reset
+# Resets of one and of four clocks while the keypoint path reads the window
+# memory, during the fetch and after it, each followed by a frame programmed
+# from the first clock after the reset.
+TOP_ARGS.reset_keypoint_1 := +TEST=reset_keypoint +RESET_CLOCKS=1
+TOP_ARGS.reset_keypoint_4 := +TEST=reset_keypoint +RESET_CLOCKS=4 +TRAFFIC=harsh \
+  +CUT_STRIPE=128 +NEXT_SCENE=noise_128x128 +NEXT_SETTINGS=standard \
+  +NEXT_STRIPE=64 +NEXT_OCTAVES=2
 TOP_ARGS.frame_checker_64x64 := +TEST=frame +SCENE=checker_64x64 +STRIPE=64 +TRAFFIC=calm
 TOP_ARGS.frame_checker10_128x64 := +TEST=frame +SCENE=checker10_128x64 +FMT10=1 +STRIPE=64 +TRAFFIC=harsh
 TOP_ARGS.frame_blobs_208x128 := +TEST=frame +SCENE=blobs_256x128 +CROP_W=208 +STRIPE=64

@@ -1105,6 +1105,7 @@ endtask
 `include "skr_tb_measure_tests.svh"
 `include "skr_tb_merge_tests.svh"
 `include "skr_tb_copy_tests.svh"
+`include "skr_tb_reset_tests.svh"
 
 // MAIN
 initial begin
@@ -1137,6 +1138,7 @@ initial begin
     "regs": test_regs();
     "staged": test_staged();
     "reset": test_reset();
+    "reset_keypoint": test_reset_keypoint();
     "stop": test_stop();
     "perf": test_perf();
     "ring_shrink": test_ring_shrink();
