@@ -58,7 +58,7 @@ MATCH_PARAMS.small := NUM_PE=8 NUM_SLOTS=2
 match_build_of = $(if $(filter %_s,$(1)),small,ship)
 
 MATCH_STOPS := stop_load stop_run stop_drain stop_write
-MATCH_RESETS := reset_load reset_run reset_drain reset_write
+MATCH_RESETS := reset_load reset_run reset_drain reset_write reset_busy_1 reset_busy_4_s
 MATCH_TESTS := regs irq refuse sets_edges sets_pass sets_multi sets_sift sets_planted sets_planted_harsh \
   sets_ratio sets_ties sets_pages sets_top_end sets_n3000 back_to_back \
   read_error_query_p0 read_error_map_p0 read_error_query_p1 read_error_map_p1 read_error_ahead \
@@ -98,6 +98,12 @@ MATCH_ARGS.write_error_middle := +TEST=write_error +SETS=rand_q513_n257 +WHICH=m
 MATCH_ARGS.write_error_last := +TEST=write_error +SETS=planted +WHICH=last
 $(foreach phase,load run drain write,$(eval MATCH_ARGS.stop_$(phase) := +TEST=stop +SETS=rand_q512_n257 +PHASE=$(phase)))
 $(foreach phase,load run drain write,$(eval MATCH_ARGS.reset_$(phase) := +TEST=reset +SETS=rand_q512_n257 +PHASE=$(phase)))
+# Resets of one and of four clocks in the run and in the drain of a job, each
+# followed by a job of several passes programmed from the first clock after it.
+MATCH_ARGS.reset_busy_1 := +TEST=reset_busy +SETS=rand_q512_n257 +NEXT_SETS=rand_q576_n257 \
+  +RESET_CLOCKS=1
+MATCH_ARGS.reset_busy_4_s := +TEST=reset_busy +SETS=rand_q40_n257 +NEXT_SETS=rand_q65_n257 \
+  +RESET_CLOCKS=4 +TRAFFIC=harsh
 MATCH_ARGS.end_start := +TEST=end_start +SETS=rand_q64_n257
 MATCH_ARGS.start_busy := +TEST=start_busy +SETS=rand_q64_n257
 MATCH_ARGS.start_stop := +TEST=start_stop +SETS=rand_q64_n257

@@ -1212,6 +1212,8 @@ task automatic test_perf(input string name, input string label);
            job.query_count, job.map_count, passes, fraction, outside);
 endtask
 
+`include "skr_match_tb_reset_tests.svh"
+
 // MAIN
 initial begin
   string sets;
@@ -1267,6 +1269,7 @@ initial begin
     "stop": test_stop(sets, phase);
     "end_start": test_end_start(sets);
     "reset": test_reset(sets, phase);
+    "reset_busy": test_reset_busy(sets);
     "start_busy": test_busy(sets, "start");
     "start_stop": test_busy(sets, "start_stop");
     "staged": test_busy(sets, "staged");
