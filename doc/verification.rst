@@ -286,6 +286,30 @@ are not in the build yet.
    * - ``reset``
      - reset in mid-traffic, an APB read in the first clock after reset, a
        clean frame after it
+   * - ``reset_keypoint_1``, ``reset_keypoint_4``
+     - resets of one and of four clocks while orientation and descriptor
+       jobs read the window memory, once during the fetch and once after
+       the last input read. The points are taken from a first, undisturbed
+       run of the frame that reads ``CNT_KP_CYCLES`` and
+       ``CNT_FRONT_CYCLES`` every 32 clocks. A point lies in an interval in
+       which the keypoint count rose by every clock, and for the second
+       point the front count stood still. Each reset is followed by another
+       frame (another scene, two octaves), whose first register write
+       comes in the first clock after the reset and whose ``START`` follows
+       its last register write. Its records and counters are checked
+       against the model, and its AR and AW handshakes, every counter and
+       the clock of ``DONE`` must equal those of its first run, which
+       followed the first reset of the test. The run up to each reset is
+       compared with the undisturbed run in the same way. Every run of
+       either frame follows a reset and the same frames as its first run,
+       and the memory is reseeded at a fixed clock of each run, so the
+       traffic repeats. The second test runs under harsh traffic with
+       other scenes. On the current RTL ``reset_keypoint_1`` fails in the
+       simulator although each of its own checks passes, because
+       assertions inside the RTL (the counters, the frame-end copies, the
+       keypoint queue, the orientation unit and the descriptor's
+       multipliers) fire in the clock after a reset of one clock. It passes
+       in Verilator
    * - ``stop_*``
      - abort, abort with a held start, SLVERR, DECERR and a wrong ID on
        reads and writes, an error on the second burst of a split record,
@@ -800,6 +824,20 @@ random start configurations.
 - A stop or reset point in load, run, drain or write comes from the port
   events of an undisturbed run of the same job under the same memory seed.
   The test fails if the two runs part before that point.
+- ``reset_busy_1`` (64 x 8 build, one clock of reset) and
+  ``reset_busy_4_s`` (8 x 2 build, four clocks, harsh traffic) reset a job
+  at its run and drain points, and after each reset program a job of
+  several passes from the first clock after it, with its ``START`` right
+  behind its last register write. That job is checked as in every test,
+  and its AR and AW handshakes, its counters and its end must equal those
+  of its first run, which followed the first reset of the test. The run up
+  to each reset must repeat the undisturbed run. Every run of either job
+  follows a reset and the same jobs as its first run, and the memory is
+  reseeded at a fixed clock of each run.
+  On the current RTL ``reset_busy_1`` fails in the simulator for the same
+  reason as the engine's ``reset_keypoint_1``: the assertions of the start
+  checks and of the working copy fire in the clock after a reset of one
+  clock, while every check of the test passes. It passes in Verilator.
 - ``aw_waits_for_w`` and ``aw_waits_for_w_stop`` run a job of 100
   queries against 40 entries behind the memory whose AWREADY waits for
   WVALID, with every other channel ready at once. The first must complete
