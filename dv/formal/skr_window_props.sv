@@ -44,8 +44,9 @@ module skr_window_props #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) read_ok)
   else $error("skr_window_props: read enables differ from the read's banks");
 
+  // write_en is off in a clock of reset, which disable iff misses at the last edge of a reset.
   a_bank_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) write_ok)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_rst_n |-> write_ok)
   else $error("skr_window_props: a write held from a bank the read leaves idle");
 `endif
 

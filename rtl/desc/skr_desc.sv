@@ -170,9 +170,11 @@ module skr_desc
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // disable iff reads the current i_rst_n, which is already high again at the last
+  // edge of a reset, so these antecedents sample the reset as well.
   a_job_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      i_job_valid && !o_job_ready && !i_flush |=> i_job_valid && $stable(
+      i_job_valid && !o_job_ready && i_rst_n && !i_flush |=> i_job_valid && $stable(
       i_job
   ))
   else $error("skr_desc: job changed before it was taken");
@@ -188,7 +190,7 @@ module skr_desc
 
   a_record_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      o_rec_valid && !i_rec_ready && !i_flush |=> o_rec_valid && $stable(
+      o_rec_valid && !i_rec_ready && i_rst_n && !i_flush |=> o_rec_valid && $stable(
       o_rec
   ))
   else $error("skr_desc: record changed before it was taken");

@@ -204,12 +204,14 @@ module skr_axi_wr_core
   assign w_word = {o_axi_wvalid, o_axi_wlast, o_axi_wstrb, o_axi_wdata};
   assign ring_aw_word = {i_ring_aw_valid, i_ring_aw_addr, i_ring_aw_len};
 
+  // disable iff reads the current i_rst_n, which is already high again at the last
+  // edge of a reset, so these antecedents sample the reset as well.
   a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_wait |=> $stable(aw_word))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && aw_wait |=> $stable(aw_word))
   else $error("skr_axi_wr_core: AW changed before it was accepted");
 
   a_w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_wait |=> $stable(w_word))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && w_wait |=> $stable(w_word))
   else $error("skr_axi_wr_core: W changed before it was accepted");
 
   a_w_after_aw :
@@ -221,7 +223,9 @@ module skr_axi_wr_core
   else $error("skr_axi_wr_core: write response with no burst");
 
   a_writer_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_aw_wait |=> $stable(ring_aw_word))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && ring_aw_wait |=> $stable(
+      ring_aw_word
+  ))
   else $error("skr_axi_wr_core: ring writer AW changed before it was taken");
 `endif
 

@@ -360,13 +360,15 @@ module skr_merge_read
   assign ar_wait = o_ar_valid && !i_ar_ready;
   assign ar_word = {o_ar_valid, o_ar_addr, o_ar_len};
 
+  // disable iff reads the current i_rst_n, which is already high again at the last
+  // edge of a reset, so these antecedents sample the reset as well.
   a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_wait |=> $stable(ar_word))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && ar_wait |=> $stable(ar_word))
   else $error("skr_merge_read: AR changed before it was taken");
 
   a_beat_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && !i_beat_ready && !i_start |=> o_beat_valid && $stable(
+      o_beat_valid && !i_beat_ready && i_rst_n && !i_start |=> o_beat_valid && $stable(
       o_beat_data
   ))
   else $error("skr_merge_read: beat changed before it was taken");

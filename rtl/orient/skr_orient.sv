@@ -202,9 +202,11 @@ module skr_orient
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // disable iff reads the current i_rst_n, which is already high again at the last
+  // edge of a reset, so these antecedents sample the reset as well.
   a_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      o_job_valid && !i_job_ready && !i_flush |=> o_job_valid && $stable(
+      o_job_valid && !i_job_ready && i_rst_n && !i_flush |=> o_job_valid && $stable(
       o_job
   ))
   else $error("skr_orient: job changed before it was taken");
@@ -240,7 +242,7 @@ module skr_orient
 
   a_kp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      i_kp_valid && !o_kp_ready && !i_flush |=> i_kp_valid && $stable(
+      i_kp_valid && !o_kp_ready && i_rst_n && !i_flush |=> i_kp_valid && $stable(
       i_kp
   ))
   else $error("skr_orient: keypoint withdrawn before it was taken");

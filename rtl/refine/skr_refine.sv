@@ -447,9 +447,11 @@ module skr_refine
 
   assign exit_age = exit_tag.slot - head_r;
 
+  // disable iff reads the current i_rst_n, which is already high again at the last
+  // edge of a reset, so these antecedents sample the reset as well.
   a_cand_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      i_cand_valid && !accept && !i_flush |=> i_cand_valid && $stable(
+      i_cand_valid && !accept && i_rst_n && !i_flush |=> i_cand_valid && $stable(
       i_cand
   ))
   else $error("skr_refine: candidate changed while waiting");
@@ -461,7 +463,7 @@ module skr_refine
 
   a_res_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      o_res_valid && !i_res_ready && !i_flush |=> o_res_valid && $stable(
+      o_res_valid && !i_res_ready && i_rst_n && !i_flush |=> o_res_valid && $stable(
       o_res
   ))
   else $error("skr_refine: result changed while waiting");
@@ -477,7 +479,7 @@ module skr_refine
 
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      exit_write && !i_flush |=> done_r[$past(
+      exit_write && i_rst_n && !i_flush |=> done_r[$past(
       exit_tag.slot
   )])
   else $error("skr_refine: result not recorded");

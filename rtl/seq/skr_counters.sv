@@ -41,9 +41,12 @@ module skr_counters #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // disable iff reads the current i_rst_n, which is already high again at the last
+  // edge of a reset, so the antecedent samples the reset as well.
   for (genvar index = 0; index < NUM; index++) begin : g_check
     a_monotonic :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |=> count_r[index] >= $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n && !i_clear |=> count_r[index] >= $past(
         count_r[index]
     ))
     else $error("skr_counters: counter %0d went down without a clear", index);

@@ -730,23 +730,25 @@ module skr_sift
   assign aw_payload = {o_axi_awaddr, o_axi_awlen};
   assign w_payload  = {o_axi_wdata, o_axi_wstrb, o_axi_wlast};
 
+  // disable iff reads the current i_rst_n, which is already high again at the last
+  // edge of a reset, so these antecedents sample the reset as well.
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && ar_payload == $past(
+      i_rst_n && o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && ar_payload == $past(
       ar_payload
   ))
   else $error("skr_sift: AR changed before it was accepted");
 
   a_aw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && aw_payload == $past(
+      i_rst_n && o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && aw_payload == $past(
       aw_payload
   ))
   else $error("skr_sift: AW changed before it was accepted");
 
   a_w_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && w_payload == $past(
+      i_rst_n && o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && w_payload == $past(
       w_payload
   ))
   else $error("skr_sift: W changed before it was accepted");

@@ -361,9 +361,11 @@ module skr_window
         !(queue_push[bank] && queue_full[bank]))
     else $error("skr_window: write queue %0d overflow", bank);
 
+    // write_en is off in a clock of reset, and disable iff reads only the current i_rst_n,
+    // which is already high again at the last edge of a reset.
     a_urgent_written :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-        urgent[bank] |-> write_en[bank])
+        i_rst_n && urgent[bank] |-> write_en[bank])
     else $error("skr_window: urgent write of bank %0d held", bank);
   end
 
