@@ -548,7 +548,7 @@ module skr_match_out
   logic [AXI_ADDR_W+skr_pkg::AXI_LEN_W:0] aw_word;
 
   assign aw_wait = awvalid_r && !i_axi_awready;
-  assign aw_new = awvalid_r && !aw_wait_r;
+  assign aw_new  = awvalid_r && !aw_wait_r;
   assign aw_word = {awvalid_r, awaddr_r, awlen_r};
 
   always_ff @(posedge i_clk) begin
@@ -572,9 +572,11 @@ module skr_match_out
     end
   end
 
+  // disable iff reads the current i_rst_n, which is already high again at the last
+  // edge of a reset, so these antecedents sample the reset as well.
   a_drain_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_drain_valid && !o_drain_ready && !i_flush |=> i_drain_valid && $stable(
+      i_drain_valid && !o_drain_ready && i_rst_n && !i_flush |=> i_drain_valid && $stable(
       i_drain
   ))
   else $error("skr_match_out: drained result changed before it was taken");
@@ -586,7 +588,7 @@ module skr_match_out
   else $error("skr_match_out: result taken before the ratio table was built for the job");
 
   a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_wait |=> $stable(aw_word))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && aw_wait |=> $stable(aw_word))
   else $error("skr_match_out: AW changed before it was accepted");
 
   a_aw_page :

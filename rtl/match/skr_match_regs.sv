@@ -455,9 +455,11 @@ module skr_match_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |=> !access)
   else $error("skr_match_regs: two APB access phases in a row");
 
+  // disable iff reads the current i_rst_n, which is already high again at the last
+  // edge of a reset, so these antecedents sample the reset as well.
   a_check_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      start_take |-> ##[1:CHECK_CLOCKS_MAX - 1] check_done)
+      i_rst_n && start_take |-> ##[1:CHECK_CLOCKS_MAX - 1] check_done)
   else $error("skr_match_regs: start check later than the specification's limit");
 
   a_check_only_when_checking :
@@ -473,7 +475,10 @@ module skr_match_regs
   else $error("skr_match_regs: job done without a running job");
 
   a_job_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) running_r && !accept |=> $stable(job_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && running_r && !accept |=> $stable(
+      job_r
+  ))
   else $error("skr_match_regs: working copy changed during a job");
 
   a_events_in_job :
