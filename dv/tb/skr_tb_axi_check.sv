@@ -386,8 +386,10 @@ module skr_tb_axi_check
 
   `include "skr_tb_axi_rules.svh"
 
+  // The last edge of a reset still samples the requests of the frame, and disable iff
+  // misses that edge.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_quiet |-> !i_arvalid && !i_awvalid && !i_wvalid)
+    i_rst_n && i_quiet |-> !i_arvalid && !i_awvalid && !i_wvalid)
   else fail("AXI request while the engine must be idle");
 
 endmodule

@@ -1,18 +1,20 @@
 // HANDSHAKE STABILITY
+// disable iff reads the current i_rst_n, which is already high again at the last edge of a
+// reset, so the antecedents sample the reset as well.
 assert property (@(posedge i_clk) disable iff (!i_rst_n)
-  i_arvalid && !i_arready |=> i_arvalid && $stable(
+  i_rst_n && i_arvalid && !i_arready |=> i_arvalid && $stable(
     {i_arid, i_araddr, i_arlen, i_arsize, i_arburst, i_arlock, i_arcache, i_arprot, i_arqos}
 ))
 else fail("AR changed or dropped before ARREADY");
 
 assert property (@(posedge i_clk) disable iff (!i_rst_n)
-  i_awvalid && !i_awready |=> i_awvalid && $stable(
+  i_rst_n && i_awvalid && !i_awready |=> i_awvalid && $stable(
     {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst, i_awlock, i_awcache, i_awprot, i_awqos}
 ))
 else fail("AW changed or dropped before AWREADY");
 
 assert property (@(posedge i_clk) disable iff (!i_rst_n)
-  i_wvalid && !i_wready |=> i_wvalid && $stable(
+  i_rst_n && i_wvalid && !i_wready |=> i_wvalid && $stable(
     {i_wdata, i_wstrb, i_wlast}
 ))
 else fail("W changed or dropped before WREADY");

@@ -293,8 +293,10 @@ module skr_match_tb_axi_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reads_outstanding <= AXI_MAX_READS)
   else fail($sformatf("%0d read bursts outstanding", reads_outstanding));
 
+  // The last edge of a reset still samples the requests of the job, and disable iff
+  // misses that edge.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !windows_on |-> !i_arvalid && !i_awvalid && !i_wvalid)
+    i_rst_n && !windows_on |-> !i_arvalid && !i_awvalid && !i_wvalid)
   else fail("AXI request with no job running");
 
 endmodule
