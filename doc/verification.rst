@@ -41,6 +41,12 @@ Environment
   ring-full drops of a small ring are predicted too.
 - Every test has a cycle watchdog, runs with assertions on and a seed
   (see below), and ends with a pass and fail count.
+- The testbenches release ``i_rst_n`` at the last reset edge, and
+  ``disable iff`` reads its current value, so that edge starts an attempt
+  on the values from before the reset. An assertion of the RTL or of a
+  checker therefore also samples ``i_rst_n`` in its antecedent when its
+  check reaches a later clock or a signal that is off in reset. Without it
+  a reset of one clock fires the assertion although the design is right.
 
 The same testbench runs in the simulator and in Verilator, which also
 gives line and branch coverage.
@@ -304,12 +310,7 @@ are not in the build yet.
        either frame follows a reset and the same frames as its first run,
        and the memory is reseeded at a fixed clock of each run, so the
        traffic repeats. The second test runs under harsh traffic with
-       other scenes. On the current RTL ``reset_keypoint_1`` fails in the
-       simulator although each of its own checks passes, because
-       assertions inside the RTL (the counters, the frame-end copies, the
-       keypoint queue, the orientation unit and the descriptor's
-       multipliers) fire in the clock after a reset of one clock. It passes
-       in Verilator
+       other scenes
    * - ``stop_*``
      - abort, abort with a held start, SLVERR, DECERR and a wrong ID on
        reads and writes, an error on the second burst of a split record,
@@ -852,10 +853,6 @@ random start configurations.
   to each reset must repeat the undisturbed run. Every run of either job
   follows a reset and the same jobs as its first run, and the memory is
   reseeded at a fixed clock of each run.
-  On the current RTL ``reset_busy_1`` fails in the simulator for the same
-  reason as the engine's ``reset_keypoint_1``: the assertions of the start
-  checks and of the working copy fire in the clock after a reset of one
-  clock, while every check of the test passes. It passes in Verilator.
 - ``aw_waits_for_w`` and ``aw_waits_for_w_stop`` run a job of 100
   queries against 40 entries behind the memory whose AWREADY waits for
   WVALID, with every other channel ready at once. The first must complete
