@@ -18,6 +18,8 @@ sim_timescale = --timescale $(1)
 sim_random_start = --two-state=random:$(1) --two-state-module $(2)
 # $(call sim_param,NAME,VALUE) sets a parameter of the top.
 sim_param = -G$(1)=$(2)
+# $(call sim_define,NAME) defines a macro for every file of the run.
+sim_define = -D$(1)
 # $(call sim_dpi_lib,PATH) loads PATH.so for the DPI imports. C sources given
 # to sim_run instead are compiled on every run. A design with DPI imports is
 # never kept in the cache.
