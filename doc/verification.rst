@@ -762,8 +762,8 @@ copy of the sources it read, and ``gate-current`` and
   refused. Each run prints the clocks it simulated, and a run that takes
   longer than ``GATE_TIMEOUT`` (3,600 s) is ended and fails.
 - ``gate-xreset`` runs ``dv/gate/tb_skr_xreset.sv`` on the engine, and
-  ``gate-match-xreset`` runs ``dv/gate/tb_skr_match_xreset.sv`` on the
-  matcher. Both share their checks. Each holds reset for 8 clocks, releases
+  ``gate-match-xreset`` runs the same testbench on the matcher, with
+  ``SKR_XRESET_MATCH`` defined, as both blocks have the same ports. Each holds reset for 8 clocks, releases
   it and checks the control outputs at every falling edge, from the first
   rising edge in reset to 256 clocks after the release. An output that is
   unknown or floating fails, and so does a value other than those in the

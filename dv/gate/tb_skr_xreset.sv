@@ -1,6 +1,22 @@
 // Control outputs from an unknown start, through reset and after its release.
 module tb_skr_xreset;
+
+  // The block under test is the engine, or the matcher where SKR_XRESET_MATCH
+  // is defined. Both have the same ports.
+`ifdef SKR_XRESET_MATCH
+  import skr_pkg::AXI_ID_W;
+  import skr_pkg::AXI_LEN_W;
+  import skr_pkg::AXI_DATA_W;
+  import skr_pkg::AXI_STRB_W;
+  import skr_pkg::APB_ADDR_W;
+  import skr_match_pkg::addr_t;
+  import skr_match_pkg::REG_ID;
+  import skr_match_pkg::ID_VALUE;
+  `define SKR_XRESET_DUT skr_match
+`else
   import skr_pkg::*;
+  `define SKR_XRESET_DUT skr_sift
+`endif
 
   parameter int RESET_CLOCKS = 8;  // clocks with i_rst_n low
   parameter int RUN_CLOCKS = 256;  // clocks checked after the release
@@ -31,7 +47,7 @@ module tb_skr_xreset;
 
   // The subordinate is idle and not ready, so a valid that is held stays as it
   // starts. Every input is known.
-  skr_sift u_dut (
+  `SKR_XRESET_DUT u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_psel       (psel),
