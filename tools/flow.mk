@@ -251,12 +251,12 @@ PNR_JOBS ?= 3
 # A block's units read its own file list and constraints.
 pnr_block = $(if $(filter match_%,$(1)),match,sift)
 pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/skr_$(1)/base
+pnr_reports = $(PNR_DIR)/$(1)/flow/reports/asap7/skr_$(1)/base
 # The databases of the stages before routing and the copies of the routed
 # one are removed once a unit is laid out, to save disk space. With every
 # stage kept, the PE array's folder took 11 GB.
 PNR_STAGE_FILES := 1_synth.odb 2_*.odb 3_*.odb 4_*.odb 5_1_grt.odb 5_2_route.odb 5_3_fillcell.odb \
   6_1_fill.odb 6_1_merged.gds route.guide
-pnr_reports = $(PNR_DIR)/$(1)/flow/reports/asap7/skr_$(1)/base
 
 .PHONY: pnr pnr-report pnr-equiv $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix pnr-equiv-,$(PNR_BLOCKS)) \
         $(addprefix pnr-hold-,$(PNR_BLOCKS))
