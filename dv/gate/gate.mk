@@ -17,7 +17,6 @@ GATE_LIST := $(ROOT)/dv/gate/gate.f
 GATE_RTL_LIST := $(ROOT)/rtl/skr_sift.f
 GATE_TB_LIST := $(ROOT)/dv/tb/tb.f
 GATE_TB := tb_skr_sift
-GATE_XRESET_TB := tb_skr_xreset
 GATE_XRESET_DEFINES :=
 GATE_MODEL := $(MODEL_LIB)
 GATE_SIM_LIB = $(MODEL_SIM_LIB)
@@ -38,7 +37,6 @@ GATE_MATCH_LIST := $(ROOT)/dv/gate/match_gate.f
 GATE_MATCH_RTL_LIST := $(ROOT)/rtl/skr_match.f
 GATE_MATCH_TB_LIST := $(ROOT)/dv/match/tb/tb.f
 GATE_MATCH_TB := tb_skr_match
-GATE_MATCH_XRESET_TB := tb_skr_xreset
 GATE_MATCH_XRESET_DEFINES := $(call sim_define,SKR_XRESET_MATCH)
 GATE_MATCH_MODEL := $(MATCH_MODEL_LIB) $(MATCH_SETS_STAMP)
 GATE_MATCH_SIM_LIB = $(MATCH_SIM_LIB)
@@ -113,8 +111,8 @@ gate_top = if [ -n "$(call $(1)_OTHER_BUILD,$(2))" ]; then \
 
 # $(call gate_xreset,PREFIX,LISTS,SOURCES,NAME,LABEL)
 gate_xreset = start=$$(date +%s); status=0; \
-  $(call gate_run,$(2) $(ROOT)/rtl/macros/macros.f,$(ROOT)/dv/gate/$($(1)_XRESET_TB).sv $($(1)_XRESET_DEFINES) $(3) \
-    $(call sim_timescale,1ns/1ps),$($(1)_XRESET_TB),$($(1)_SEED),,$($(1)_BUILD)/$(4).log) \
+  $(call gate_run,$(2) $(ROOT)/rtl/macros/macros.f,$(ROOT)/dv/gate/tb_skr_xreset.sv $($(1)_XRESET_DEFINES) $(3) \
+    $(call sim_timescale,1ns/1ps),tb_skr_xreset,$($(1)_SEED),,$($(1)_BUILD)/$(4).log) \
     || status=$$?; \
   $(call top_result,$(5),$($(1)_BUILD)/$(4).log,$@); \
   grep -h '^xreset: ' $($(1)_BUILD)/$(4).log || true
