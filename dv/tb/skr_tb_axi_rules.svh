@@ -1,6 +1,4 @@
 // HANDSHAKE STABILITY
-// disable iff reads the current i_rst_n, which is already high again at the last edge of a
-// reset, so the antecedents sample the reset as well.
 assert property (@(posedge i_clk) disable iff (!i_rst_n)
   i_rst_n && i_arvalid && !i_arready |=> i_arvalid && $stable(
     {i_arid, i_araddr, i_arlen, i_arsize, i_arburst, i_arlock, i_arcache, i_arprot, i_arqos}

@@ -66,8 +66,6 @@ module skr_mult_pipe #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_product :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_valid && i_rst_n && !i_flush |-> ##2 o_p == P_W'((A_W + B_W)'($past(

@@ -49,8 +49,6 @@ module skr_skid #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && !i_ready && i_rst_n && !i_flush |=> o_valid && $stable(

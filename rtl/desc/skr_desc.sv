@@ -170,8 +170,6 @@ module skr_desc
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so these antecedents sample the reset as well.
   a_job_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_job_valid && !o_job_ready && i_rst_n && !i_flush |=> i_job_valid && $stable(

@@ -519,8 +519,6 @@ module skr_desc_norm
       rsqrt_out_valid && rsqrt_out_tag.pass |-> !y2_valid_r[rsqrt_out_tag.bank])
   else $error("skr_desc_norm: pass-2 result overwritten");
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_desc_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_desc_valid && !i_desc_ready && i_rst_n && !i_flush |=> o_desc_valid && $stable(

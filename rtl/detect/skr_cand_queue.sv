@@ -134,8 +134,6 @@ module skr_cand_queue
       ADDR_W'(wr_ptr_r - rd_ptr_r) == ADDR_W'(stored_r))
   else $error("skr_cand_queue: pointers disagree with occupancy");
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_head_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_cand_valid && !pop && i_rst_n && !i_flush |=> o_cand_valid && $stable(

@@ -429,8 +429,6 @@ module skr_detect
 
   assign front_flags = {dog_valid_r, col_valid_r, win_test_r[0]};
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_frozen_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_freeze && i_rst_n && !i_flush |=> $stable(

@@ -204,8 +204,6 @@ module skr_axi_wr_core
   assign w_word = {o_axi_wvalid, o_axi_wlast, o_axi_wstrb, o_axi_wdata};
   assign ring_aw_word = {i_ring_aw_valid, i_ring_aw_addr, i_ring_aw_len};
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so these antecedents sample the reset as well.
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && aw_wait |=> $stable(aw_word))
   else $error("skr_axi_wr_core: AW changed before it was accepted");

@@ -372,8 +372,6 @@ module skr_base_writer
   assign aw_word = {o_aw_valid, o_aw_addr, o_aw_len};
   assign row_sum_word = {x0_add_r, row_addr_r, step_r};
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && aw_wait |=> $stable(aw_word))
   else $error("skr_base_writer: AW changed before it was taken");

@@ -292,8 +292,6 @@ module skr_fetch_issue
   assign ar_wait = arvalid_r && !i_axi_arready;
   assign ar_word = {arvalid_r, araddr_r, arlen_r};
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && ar_wait |=> $stable(ar_word))
   else $error("skr_fetch_issue: AR changed before it was accepted");

@@ -230,8 +230,6 @@ module skr_fetch_unpack
 
   assign held = {pix_valid_r, pix_valid_r ? pix_r : '0};
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_hold_in_freeze :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_freeze && i_rst_n |=> $stable(

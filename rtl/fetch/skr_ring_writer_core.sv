@@ -375,8 +375,6 @@ module skr_ring_writer_core
   assign w_word  = {o_w_valid, o_w_last, o_w_data};
   assign aw_word = {o_aw_valid, o_aw_addr, o_aw_len};
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so these antecedents sample the reset as well.
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && w_wait |=> $stable(w_word))
   else $error("skr_ring_writer_core: W changed before it was taken");

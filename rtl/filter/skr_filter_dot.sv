@@ -87,8 +87,6 @@ module skr_filter_dot
   ))
   else $error("skr_filter_dot: unknown sum");
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_hold_on_freeze :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_freeze && i_rst_n && !i_flush |=> $stable(

@@ -157,8 +157,6 @@ module skr_filter_horz
       i_tag.sol == (i_tag.pair == '0))
   else $error("skr_filter_horz: row marker and pair index disagree");
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_hold_on_freeze :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_freeze && i_rst_n && !i_flush |=> $stable(

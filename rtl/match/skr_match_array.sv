@@ -310,8 +310,6 @@ module skr_match_array
       bcast_r.valid |-> rows_left_r == '0 && !copy_r[0] && !apply_copy_r)
   else $error("skr_match_array: broadcast beat while slot rows wait for their copy");
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_drain_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_drain_valid && !i_drain_ready && i_rst_n && !i_flush |=> o_drain_valid && $stable(

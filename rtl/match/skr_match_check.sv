@@ -234,8 +234,6 @@ module skr_match_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> valid_r == '0)
   else $error("skr_match_check: start while a check is under way");
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_snapshot_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_start |=> $stable(job_r))
   else $error("skr_match_check: checked copy changed without a start");

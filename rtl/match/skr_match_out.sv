@@ -572,8 +572,6 @@ module skr_match_out
     end
   end
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so these antecedents sample the reset as well.
   a_drain_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_drain_valid && !o_drain_ready && i_rst_n && !i_flush |=> i_drain_valid && $stable(

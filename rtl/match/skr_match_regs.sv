@@ -455,8 +455,6 @@ module skr_match_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |=> !access)
   else $error("skr_match_regs: two APB access phases in a row");
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so these antecedents sample the reset as well.
   a_check_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && start_take |-> ##[1:CHECK_CLOCKS_MAX - 1] check_done)

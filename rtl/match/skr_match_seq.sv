@@ -378,8 +378,6 @@ module skr_match_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_start |-> state_r == S_IDLE)
   else $error("skr_match_seq: job start while a job is under way");
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_stop_stops_every_unit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && stop_path && !flush |=> rd_stop_r && map_halt_r && out_stop_r)

@@ -360,8 +360,6 @@ module skr_merge_read
   assign ar_wait = o_ar_valid && !i_ar_ready;
   assign ar_word = {o_ar_valid, o_ar_addr, o_ar_len};
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so these antecedents sample the reset as well.
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && ar_wait |=> $stable(ar_word))
   else $error("skr_merge_read: AR changed before it was taken");

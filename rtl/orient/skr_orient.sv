@@ -202,8 +202,6 @@ module skr_orient
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so these antecedents sample the reset as well.
   a_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_job_valid && !i_job_ready && i_rst_n && !i_flush |=> o_job_valid && $stable(

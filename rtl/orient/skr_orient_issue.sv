@@ -187,8 +187,6 @@ module skr_orient_issue
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_request_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_win_valid && !i_win_ready && i_rst_n && !i_flush |=> o_win_valid && $stable(

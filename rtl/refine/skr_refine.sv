@@ -447,8 +447,6 @@ module skr_refine
 
   assign exit_age = exit_tag.slot - head_r;
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so these antecedents sample the reset as well.
   a_cand_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_cand_valid && !accept && i_rst_n && !i_flush |=> i_cand_valid && $stable(

@@ -262,8 +262,6 @@ module skr_select
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_kept_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_kept_valid && !i_kept_ready && i_rst_n && !i_flush |=> o_kept_valid && $stable(

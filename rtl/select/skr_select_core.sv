@@ -505,8 +505,6 @@ module skr_select_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !o_idle |-> $stable(i_budget))
   else $error("skr_select_core: budget changed while keypoints are held");
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so these antecedents sample the reset as well.
   a_acc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_acc_valid && !o_acc_ready && i_rst_n && !i_flush |=> i_acc_valid && $stable(

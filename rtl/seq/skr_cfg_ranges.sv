@@ -132,8 +132,6 @@ module skr_cfg_ranges
       !i_staged_write [* CFG_SETTLE_CLOCKS] |=> o_settled)
   else $error("skr_cfg_ranges: not settled after a quiet interval");
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_unsettled_after_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && i_staged_write |=> !o_settled [* CFG_SETTLE_CLOCKS])

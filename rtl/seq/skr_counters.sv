@@ -41,8 +41,6 @@ module skr_counters #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   for (genvar index = 0; index < NUM; index++) begin : g_check
     a_monotonic :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

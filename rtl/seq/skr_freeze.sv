@@ -33,8 +33,6 @@ module skr_freeze #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (&fanout_r) || !(|fanout_r))
   else $error("skr_freeze: freeze copies disagree");
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> ##2 (fanout_r[0] == $past(
       |i_req, skr_pkg::FREEZE_LAT

@@ -222,8 +222,6 @@ module skr_kp_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) held <= COUNT_W'(BOUND))
   else $error("skr_kp_queue: more keypoints queued than three tile rows can hold");
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_release_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_kp_valid && !i_kp_ready && i_rst_n && !i_flush |=> o_kp_valid && $stable(

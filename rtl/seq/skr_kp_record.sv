@@ -69,8 +69,6 @@ module skr_kp_record
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_rec_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       o_rec_valid && !i_rec_ready && i_rst_n && !i_flush |=> o_rec_valid && $stable(

@@ -564,8 +564,6 @@ module skr_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |=> count_inc_r == '0)
   else $error("skr_regs: a counter moved in the clock DONE is set");
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_last_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_done |=> $stable(
       count_last

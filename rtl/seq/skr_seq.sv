@@ -511,8 +511,6 @@ module skr_seq
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so the antecedent samples the reset as well.
   a_cmd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && o_cmd_valid && !i_cmd_ready && !stop_event |=> o_cmd == $past(

@@ -730,8 +730,6 @@ module skr_sift
   assign aw_payload = {o_axi_awaddr, o_axi_awlen};
   assign w_payload  = {o_axi_wdata, o_axi_wstrb, o_axi_wlast};
 
-  // disable iff reads the current i_rst_n, which is already high again at the last
-  // edge of a reset, so these antecedents sample the reset as well.
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && ar_payload == $past(
